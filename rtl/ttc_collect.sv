@@ -602,29 +602,36 @@ module ttc_collect
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  vcu_set_t vcu_sfu;
+  // Each assertion is one expression, so the proofs read them as well.
+  vcu_set_t              vcu_sfu;
+  logic [CountWidth-1:0] sfu_held;
+  logic [CountWidth-1:0] lsu_held;
 
   always_comb begin
+    sfu_held = '0;
+    lsu_held = '0;
     for (int unsigned c = 0; c < NumVcu; c++) begin
       vcu_sfu[c] = vcu_valid[c] && (vcu_class[c] == CLS_SFU);
+      sfu_held   = sfu_held + CountWidth'(vcu_sfu[c]);
+      lsu_held   = lsu_held + CountWidth'(vcu_mem[c]);
     end
   end
 
   // Issue only into room that was offered
   a_vec_room  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vec_issue_valid_i |-> vcu_free_alu_o);
+    !vec_issue_valid_i || vcu_free_alu_o);
   a_vec_sfu   : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vec_issue_valid_i && vec_class == CLS_SFU |-> vcu_free_sfu_o);
+    !(vec_issue_valid_i && vec_class == CLS_SFU) || vcu_free_sfu_o);
   a_vec_lsu   : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vec_issue_valid_i && vec_class == CLS_MEM |-> vcu_free_lsu_o);
+    !(vec_issue_valid_i && vec_class == CLS_MEM) || vcu_free_lsu_o);
   a_vec_class : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vec_issue_valid_i |-> vec_class != CLS_CTRL);
+    !vec_issue_valid_i || vec_class != CLS_CTRL);
   a_sca_room  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sca_issue_valid_i |-> scu_free_o);
+    !sca_issue_valid_i || scu_free_o);
   a_sca_class : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sca_issue_valid_i |-> op_is_scalar(sca_issue_i.op));
+    !sca_issue_valid_i || op_is_scalar(sca_issue_i.op));
   a_two_warps : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    vec_issue_valid_i && sca_issue_valid_i |-> vec_issue_i.warp != sca_issue_i.warp);
+    !(vec_issue_valid_i && sca_issue_valid_i) || vec_issue_i.warp != sca_issue_i.warp);
 
   // Caps
   a_sfu_cap   : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -632,19 +639,22 @@ module ttc_collect
   a_lsu_cap   : assert property (@(posedge clk_i) disable iff (!rst_ni)
     lsu_count_q <= LsuCap);
   a_sfu_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sfu_count_q == CountWidth'($countones(vcu_sfu)));
+    sfu_count_q == sfu_held);
   a_lsu_count : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    lsu_count_q == CountWidth'($countones(vcu_mem)));
+    lsu_count_q == lsu_held);
 
-  // Dispatch ports
+  // Dispatch ports. A bound port offers its binding, so these also check
+  // that a binding names a collector that is valid and ready for the port.
   for (genvar p = 0; p < NumPorts; p++) begin : g_assert_port
     a_port_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(port_sel[p]));
+      (port_sel[p] & (port_sel[p] - 1'b1)) == '0);
+    a_port_ready  : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (port_sel[p] & ~vcu_ready) == '0);
+`ifndef FORMAL
     a_port_hold   : assert property (@(posedge clk_i) disable iff (!rst_ni)
       port_valid[p] && !port_ready[p] |=> port_valid[p] && $stable(port_payload[p])
                                           && $stable(port_sel[p]));
-    a_port_ready  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (port_sel[p] & ~vcu_ready) == '0);
+`endif
   end
 
   a_simd_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -660,30 +670,31 @@ module ttc_collect
   a_release_apart  : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (release_scu[0] & release_scu[1]) == '0 && (release_vcu[0] & release_vcu[1]) == '0);
   a_release_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0({release_scu[0], release_vcu[0]}) && $onehot0({release_scu[1], release_vcu[1]}));
+    (release_scu[0] == '0 || release_vcu[0] == '0)
+    && (release_scu[1] == '0 || release_vcu[1] == '0));
   a_release_scu    : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    scu_release_wait != '0 |-> release_scu[0] != '0);
+    scu_release_wait == '0 || release_scu[0] != '0);
 
   // Scalar pipelines and credits
   a_pipe_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (pipe_pick[0] & pipe_pick[1]) == '0);
   a_scu_picks  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(scu_first) && $onehot0(scu_second) && (scu_first & scu_second) == '0
-    && (scu_complete != '0) == (scu_first != '0));
+    (scu_first & (scu_first - 1'b1)) == '0 && (scu_second & (scu_second - 1'b1)) == '0
+    && (scu_first & scu_second) == '0 && (scu_complete != '0) == (scu_first != '0));
   a_scu_free   : assert property (@(posedge clk_i) disable iff (!rst_ni)
     scu_free_o == ((~scu_valid | scu_go) != '0));
   a_scu_alloc  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(scu_alloc) && (scu_alloc & scu_valid & ~scu_go) == '0);
+    (scu_alloc & (scu_alloc - 1'b1)) == '0 && (scu_alloc & scu_valid & ~scu_go) == '0);
 
   for (genvar p = 0; p < NumSpipes; p++) begin : g_assert_spipe
     a_pipe_onehot   : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      $onehot0(pipe_pick[p]));
+      (pipe_pick[p] & (pipe_pick[p] - 1'b1)) == '0);
     a_credit_range  : assert property (@(posedge clk_i) disable iff (!rst_ni)
       credit_q[p] <= CreditReset);
     a_credit_spend  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pipe_pick[p] != '0 |-> credit_q[p] != '0);
+      pipe_pick[p] == '0 || credit_q[p] != '0);
     a_credit_return : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      spipe_credit_i[p] && pipe_pick[p] == '0 |-> credit_q[p] < CreditReset);
+      !(spipe_credit_i[p] && pipe_pick[p] == '0) || credit_q[p] < CreditReset);
   end
 `endif
 // verilog_format: on

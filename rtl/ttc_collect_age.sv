@@ -47,8 +47,26 @@ module ttc_collect_age #(
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // The order is the allocation order, so it stays total and transitive
+  logic order_ok;
+
+  always_comb begin
+    order_ok = 1'b1;
+    for (int unsigned i = 0; i < NumEntries; i++) begin
+      for (int unsigned j = 0; j < NumEntries; j++) begin
+        for (int unsigned k = 0; k < NumEntries; k++) begin
+          if (older_o[i][j] && older_o[j][k] && !older_o[i][k]) begin
+            order_ok = 1'b0;
+          end
+        end
+      end
+    end
+  end
+
   a_alloc_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(alloc_i));
+    (alloc_i & (alloc_i - 1'b1)) == '0);
+  a_order        : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_ok);
 `endif
 // verilog_format: on
 

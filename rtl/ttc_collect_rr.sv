@@ -66,7 +66,11 @@ module ttc_collect_rr #(
   a_take_picked : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (take_i & ~(first_o | second_o)) == '0);
   a_take_first  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    |take_i |-> |(take_i & first_o));
+    take_i == '0 || (take_i & first_o) != '0);
+
+  // The pointer mask is every requester from one index upward, or none
+  a_high_suffix : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (high_q + lowest(high_q)) == '0);
 `endif
 // verilog_format: on
 

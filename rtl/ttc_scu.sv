@@ -256,25 +256,36 @@ module ttc_scu
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  a_alloc_free   : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_i |-> !valid_q || go_i);
-  a_alloc_mask   : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_i |-> issue_i.mask != '0);
-  a_go_complete  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    go_i |-> valid_q && reads_done && (released_q || release_take_i));
-  a_release_once : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    release_take_i |-> release_wait_o);
-  a_grant_wanted : assert property (@(posedge clk_i) disable iff (!rst_ni)
+  // Each assertion is one expression, so the proofs read them as well.
+  a_alloc_free    : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !alloc_i || !valid_q || go_i);
+  a_alloc_mask    : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !alloc_i || issue_i.mask != '0);
+  a_go_complete   : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !go_i || (valid_q && reads_done && (released_q || release_take_i)));
+  a_release_once  : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !release_take_i || release_wait_o);
+  a_grant_wanted  : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (rgnt_i & ~want_q) == '0);
-  a_idle_quiet   : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !valid_q |-> want_q == '0 && pend_q == '0 && flex_q == '0
-                 && bank_q == '0 && row_q == '0);
+  a_idle_quiet    : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q || (want_q == '0 && pend_q == '0 && flex_q == '0
+                && bank_q == '0 && row_q == '0));
+
+  // Release only after the last capture, and scalar work only
+  a_released_done : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !valid_q || !released_q || want_q == '0);
+  a_scalar_op     : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !valid_q || op_is_scalar(op_q));
 
   for (genvar s = 0; s < NumSrc; s++) begin : g_assert_src
     a_flex_onehot  : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flex_q[s] |-> $onehot0(rgnt_i[s]));
+      !flex_q[s] || (rgnt_i[s] & (rgnt_i[s] - 1'b1)) == '0);
+    a_flex_wanted  : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !flex_q[s] || want_q[s] != '0);
     a_rvalid_quads : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rvalid_q[s] == |want_q[s]);
+      rvalid_q[s] == (want_q[s] != '0));
+    a_row_cleared  : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      want_q[s] != '0 || pend_q[s] != '0 || (bank_q[s] == '0 && row_q[s] == '0));
   end
 `endif
 // verilog_format: on

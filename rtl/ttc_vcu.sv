@@ -246,24 +246,31 @@ module ttc_vcu
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  // Each assertion is one expression, so the proofs read them as well.
   a_alloc_free     : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_i |-> !valid_q);
+    !alloc_i || !valid_q);
   a_alloc_mask     : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    alloc_i |-> issue_i.mask != '0);
+    !alloc_i || issue_i.mask != '0);
   a_free_ready     : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    free_i |-> ready_o);
+    !free_i || ready_o);
   a_release_once   : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    release_take_i |-> release_wait_o);
+    !release_take_i || release_wait_o);
   a_grant_wanted   : assert property (@(posedge clk_i) disable iff (!rst_ni)
     (rgnt_i & ~want_q) == '0);
   a_released_empty : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    released_q |-> pend_q == '0 && want_q == '0);
+    !released_q || (pend_q == '0 && want_q == '0));
   a_idle_quiet     : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !valid_q |-> want_q == '0 && pend_q == '0 && bank_q == '0 && row_q == '0);
+    valid_q || (want_q == '0 && pend_q == '0 && bank_q == '0 && row_q == '0));
+
+  // Class follows the opcode while the collector holds it
+  a_class_op       : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !valid_q || (class_q == op_class(op_q) && class_q != CLS_CTRL));
 
   for (genvar s = 0; s < NumSrc; s++) begin : g_assert_src
     a_rvalid_quads : assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rvalid_q[s] == |want_q[s]);
+      rvalid_q[s] == (want_q[s] != '0));
+    a_row_cleared  : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      want_q[s] != '0 || pend_q[s] != '0 || (bank_q[s] == '0 && row_q[s] == '0));
   end
 `endif
 // verilog_format: on
