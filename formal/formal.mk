@@ -40,9 +40,14 @@ formal-grant:
 formal-hazard:
 	$(call formal_run,hazard,hazard,raw war waw own cover)
 
-# Every issued instruction dispatched exactly once
+# Every issued instruction dispatched exactly once, and within a bound
 formal-dispatch:
-	$(call formal_run,dispatch,dispatch,bmc cover)
+	$(call formal_run,dispatch,dispatch,prove bound cover reach)
+
+# Planted faults of the dispatch proofs, each on its own copy of the RTL
+.PHONY: formal-dispatch-faults
+formal-dispatch-faults:
+	formal/dispatch/faults.sh $(FORMAL_BUILD)
 
 # A set U bit gives one value in every lane of a read
 formal-uniform:
