@@ -241,12 +241,18 @@ package ttc_ref_pkg;
     longint      dispatch_cycle;
     bit          wb_done;
 
+    // port events seen by the testbench
+    longint      accept_cycle;
+    longint      wb_cycle;
+
     // register file activity
     int unsigned act_wr;
     int unsigned act_exp;
 
     function new();
-      path = PATH_NONE;
+      path         = PATH_NONE;
+      accept_cycle = -1;
+      wb_cycle     = -1;
     endfunction
 
     function ttc_class_e cls();
@@ -334,6 +340,7 @@ package ttc_ref_pkg;
     ttc_mode_t   mode;
     bit          counting;
     ttc_instr    window[$];
+    ttc_instr    fresh[$];
     int unsigned next_id;
     longint      cycle;
 
@@ -395,6 +402,7 @@ package ttc_ref_pkg;
       mode             = '0;
       counting         = 1;
       window           = {};
+      fresh            = {};
       err_expected     = '0;
       err_enable       = '0;
       irq_off_deadline = 0;
@@ -475,6 +483,7 @@ package ttc_ref_pkg;
       ins.mode        = mode;
       total_issued++;
       if (counting) window.push_back(ins);
+      fresh.push_back(ins);
 
       if (ins.retires_at_issue()) begin
         ins.path = PATH_RETIRE;

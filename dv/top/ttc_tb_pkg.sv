@@ -914,6 +914,7 @@ package ttc_tb_pkg;
         end
         if (o.dec_ready[i]) begin
           if (slot_ins[i] != null && !slot_ins[i].junk) fw[slot_ins[i].warp].presented++;
+          if (slot_ins[i] != null) slot_ins[i].accept_cycle = cycle;
         end else begin
           hold_valid[i]    = 1;
           hold_slot[i]     = v.dec_slot[i];
@@ -1026,6 +1027,7 @@ package ttc_tb_pkg;
     ttc_knobs     knobs;
     ttc_pending   pool[$];
     ttc_pending   hold[NumWbPorts];
+    ttc_instr     taken[$];
     longint       cycle;
     longint       last_inject;
 
@@ -1036,7 +1038,8 @@ package ttc_tb_pkg;
     endfunction
 
     function void reset();
-      pool = {};
+      pool  = {};
+      taken = {};
       for (int p = 0; p < NumWbPorts; p++) hold[p] = null;
       last_inject = -1000;
     endfunction
@@ -1097,8 +1100,13 @@ package ttc_tb_pkg;
     endfunction
 
     function void sample(tb_out_t o, ttc_ref_model model);
+      taken = {};
       for (int p = 0; p < NumWbPorts; p++) begin
         if (hold[p] != null && o.wb_ready[p]) begin
+          if (hold[p].ins != null) begin
+            hold[p].ins.wb_cycle = cycle;
+            taken.push_back(hold[p].ins);
+          end
           model.writeback(hold[p].ins, hold[p].result);
           hold[p] = null;
         end
@@ -1293,8 +1301,10 @@ package ttc_tb_pkg;
         if (reset_poke) begin
           v.dec_valid   = 2'b11;
           v.dec_slot    = poke_slot;
-          v.wb_valid[0] = 1;
-          v.wb[0]       = wb.hold[0].result;
+          for (int p = 0; p < NumWbPorts; p++) begin
+            v.wb_valid[p] = 1;
+            v.wb[p]       = wb.hold[p].result;
+          end
           v.simd0_ready = 1;
           v.simd1_ready = 1;
           v.sfu_ready   = 1;
@@ -1330,12 +1340,13 @@ package ttc_tb_pkg;
     // An access on every port in the first cycle after reset. Warp 0 is
     // launched while slots for warps 0 and the last one arrive, which see
     // the state before the launch, so both are dropped with ERR_DECODE.
-    // The slots and the result are already driven during reset, with the
-    // same payload, and are taken in this cycle.
+    // Every writeback port carries a result for the last warp, which has no
+    // pending write. The slots and the results are already driven during
+    // reset, with the same payload, and are taken in this cycle.
     function void arm_poke();
       poke_slot[0] = fetch.junk_slot(0, fetch.fw[0].gen + 1);
       poke_slot[1] = fetch.junk_slot(NumWarps - 1, '0);
-      wb.hold[0]   = wb.fault(NumWarps - 1, 1);
+      for (int p = 0; p < NumWbPorts; p++) wb.hold[p] = wb.fault(NumWarps - 1, 1 + p);
       fetch.fw[NumWarps - 1].hold_until = cycle + 64;
       reset_poke   = 1;
     endfunction
