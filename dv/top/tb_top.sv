@@ -157,6 +157,7 @@ module tb_top;
       in_bus = env.drive(out_bus, in_reset);
       @(negedge clk);
       env.sample(out_bus, in_reset);
+      monitor(in_reset);
       if (!in_reset && env.cycle - env.last_progress > WatchdogCycles) begin
         $error("watchdog: no issue, dispatch, writeback or register access for %0d cycles (cycle %0d)",
                WatchdogCycles, env.cycle);
@@ -378,6 +379,7 @@ module tb_top;
     check_counters(env.cycle - round_start);
     check_errors();
     check_memory();
+    check_slots();
   endtask
 
   // ==========================================================================
@@ -1033,6 +1035,936 @@ module tb_top;
       end_of_run("scalar-only programs");
       rounds_run++;
     end
+
+    // pass criterion: the peak of the scalar slot on a stream that can reach it
+    mode = parse_mode("hintu,comp");
+    peak_round(mode, 0, 120, 0, "scalar-only stream");
+    mode.overflow_en = 1;
+    peak_round(mode, 0, 120, 0, "scalar-only stream");
+  endtask
+
+  // ==========================================================================
+  // Port monitor
+  // ==========================================================================
+
+  // Vector collectors in use at the end of the previous cycle, counted from
+  // the ports. An issued instruction that cannot be on a scalar pipeline holds
+  // one until its dispatch. Scalar-eligible instructions are left out, so
+  // with overflow allowed the count is a lower bound.
+  ttc_instr    vector_held[$];
+  int unsigned vector_peak;
+  longint      vector_full_cycle;
+  longint      release_cycles[NumWarps][$];
+  longint      queue_full_cycle;
+  ttc_wb_t     port_history[NumWbPorts][$];
+
+  // Subarrays written by the head of a full writeback queue, per cycle
+  logic [NumBanks*NumQuads-1:0] queued_writes[longint];
+
+  function automatic logic [NumBanks*NumQuads-1:0] result_subarrays(ttc_wb_t result);
+    logic [NumBanks*NumQuads-1:0] subarrays;
+    quad_mask_t quads;
+    int unsigned bank;
+    quads = lane_quads(result.mask);
+    if (result.mask == FullMask && env.model.mode.compress_en && is_uniform_vec(result.data, FullMask)) quads = 1;
+    bank = reg_bank(result.warp, result.dst);
+    subarrays = '0;
+    for (int q = 0; q < NumQuads; q++) subarrays[bank * NumQuads + q] = quads[q];
+    return subarrays;
+  endfunction
+
+  function automatic void monitor_reset();
+    vector_held = {};
+    env.model.fresh = {};
+    for (int w = 0; w < NumWarps; w++) release_cycles[w] = {};
+    for (int p = 0; p < NumWbPorts; p++) port_history[p] = {};
+    vector_full_cycle = -1;
+    queue_full_cycle  = -1;
+  endfunction
+
+  // Called at the falling edge, after the environment has sampled the cycle
+  function automatic void monitor(bit resetting);
+    ttc_instr    ins;
+    int unsigned sfu_held;
+    int unsigned mem_held;
+    if (resetting) begin
+      monitor_reset();
+      return;
+    end
+
+    // collectors
+    while (env.model.fresh.size() != 0) begin
+      ins = env.model.fresh.pop_front();
+      if (!ins.retires_at_issue() && !ins.eligible) vector_held.push_back(ins);
+    end
+    for (int i = vector_held.size() - 1; i >= 0; i--) begin
+      if (vector_held[i].dispatched && vector_held[i].dispatch_cycle < env.cycle) vector_held.delete(i);
+    end
+    sfu_held = 0;
+    mem_held = 0;
+    foreach (vector_held[i]) begin
+      if (vector_held[i].cls() == CLS_SFU) sfu_held++;
+      if (vector_held[i].cls() == CLS_MEM) mem_held++;
+    end
+    if (vector_held.size() > TtcCfg.NumVcu) begin
+      env.model.fail($sformatf("%0d vector-path instructions issued and not dispatched, more than the %0d vector collectors",
+                               vector_held.size(), TtcCfg.NumVcu));
+    end
+    if (sfu_held > TtcCfg.SfuCap) env.model.fail($sformatf("%0d SFU instructions in vector collectors", sfu_held));
+    if (mem_held > TtcCfg.LsuCap) env.model.fail($sformatf("%0d memory instructions in vector collectors", mem_held));
+    if (vector_held.size() > vector_peak) vector_peak = vector_held.size();
+    if (vector_held.size() == TtcCfg.NumVcu) vector_full_cycle = env.cycle - 1;
+
+    // releases
+    for (int w = 0; w < NumWarps; w++) begin
+      if (env.driven.bar_release[w]) release_cycles[w].push_back(env.cycle);
+    end
+
+    // writeback queues: a port that refuses a result holds the last two it took
+    for (int p = 0; p < NumWbPorts; p++) begin
+      if (!env.driven.wb_valid[p]) continue;
+      if (out_bus.wb_ready[p]) begin
+        port_history[p].push_back(env.driven.wb[p]);
+        if (port_history[p].size() > TtcCfg.WbQueueDepth) void'(port_history[p].pop_front());
+      end else begin
+        queue_full_cycle = env.cycle;
+        if (port_history[p].size() == TtcCfg.WbQueueDepth) begin
+          if (!queued_writes.exists(env.cycle)) queued_writes[env.cycle] = '0;
+          queued_writes[env.cycle] |= result_subarrays(port_history[p][0]);
+        end
+      end
+    end
+  endfunction
+
+  // ==========================================================================
+  // Issue slots
+  // ==========================================================================
+
+  // Issues per slot and cycle, from the instructions issued since the
+  // counters were last cleared. An issue is seen through the credit of the
+  // next cycle. Retire-at-issue and overflow issues use the vector slot.
+  int unsigned slot_vector[longint];
+  int unsigned slot_scalar[longint];
+
+  function automatic bit on_scalar_slot(ttc_instr ins);
+    return ins.eligible && !ins.dispatched;
+  endfunction
+
+  function automatic void tally_slots();
+    ttc_instr ins;
+    slot_vector.delete();
+    slot_scalar.delete();
+    foreach (env.model.window[i]) begin
+      ins = env.model.window[i];
+      if (on_scalar_slot(ins)) begin
+        if (!slot_scalar.exists(ins.issue_cycle)) slot_scalar[ins.issue_cycle] = 0;
+        slot_scalar[ins.issue_cycle]++;
+      end else begin
+        if (!slot_vector.exists(ins.issue_cycle)) slot_vector[ins.issue_cycle] = 0;
+        slot_vector[ins.issue_cycle]++;
+      end
+    end
+  endfunction
+
+  // At most one issue per slot and cycle (interface specification, Section 6.1)
+  function automatic void check_slots();
+    tally_slots();
+    foreach (slot_vector[c]) begin
+      if (slot_vector[c] > 1) env.model.fail($sformatf("%0d issues on the vector slot in cycle %0d", slot_vector[c], c));
+    end
+    foreach (slot_scalar[c]) begin
+      if (slot_scalar[c] > 1) env.model.fail($sformatf("%0d issues on the scalar slot in cycle %0d", slot_scalar[c], c));
+    end
+  endfunction
+
+  // A case counter that stayed at zero fails the test, because the run did
+  // not reach the case it is named after.
+  function automatic void require_case(string what, int unsigned count);
+    $display("  case %s: %0d", what, count);
+    if (count == 0) env.model.fail($sformatf("case not reached: %s", what));
+  endfunction
+
+  function automatic bit is_subnormal(word_t value);
+    return value[30:23] == 8'h00 && value[22:0] != '0;
+  endfunction
+
+  function automatic bit touches_subnormal(ttc_instr ins);
+    logic [NumSrc-1:0] regs;
+    int unsigned count;
+    if (!op_is_fp(ins.op)) return 0;
+    count = op_num_src(ins.op);
+    for (int l = 0; l < NumLanes; l++) begin
+      if (!ins.mask[l]) continue;
+      for (int k = 0; k < NumSrc; k++) if (k < count && is_subnormal(ins.operand[k][l])) return 1;
+      if (ins.op < OP_FCMP_EQ && ins.op != OP_F2I && ins.op != OP_F2U && is_subnormal(ins.result[l])) return 1;
+    end
+    return 0;
+  endfunction
+
+  // Registers of a warp that fall in one bank
+  function automatic void bank_regs(int unsigned w, int unsigned bank, ref int unsigned regs[$]);
+    regs = {};
+    for (int r = 0; r < NumRegs; r++) if (reg_bank(warp_t'(w), reg_t'(r)) == bank_t'(bank)) regs.push_back(r);
+  endfunction
+
+  // Program shape, mix, masks and operands back to their defaults
+  function automatic void default_mix();
+    ttc_knobs k;
+    ttc_knobs d;
+    k = env.knobs;
+    d = new();
+    k.bank0_only      = d.bank0_only;
+    k.w_scalar_int    = d.w_scalar_int;
+    k.w_scalar_fp     = d.w_scalar_fp;
+    k.w_vector        = d.w_vector;
+    k.w_sfu           = d.w_sfu;
+    k.w_mem           = d.w_mem;
+    k.w_nop           = d.w_nop;
+    k.w_bar           = d.w_bar;
+    k.m_full          = d.m_full;
+    k.m_partial       = d.m_partial;
+    k.m_single        = d.m_single;
+    k.m_quad          = d.m_quad;
+    k.m_zero          = d.m_zero;
+    k.pct_hint        = d.pct_hint;
+    k.pct_uniform_reg = d.pct_uniform_reg;
+    k.pct_lane_source = d.pct_lane_source;
+    k.pct_dump        = d.pct_dump;
+  endfunction
+
+  // Neighbours always ready, fetch always presenting, results returned at once
+  function automatic void steady_knobs();
+    ttc_knobs k;
+    k = env.knobs;
+    for (int p = 0; p < 4; p++) begin
+      k.ready_pct[p]   = 100;
+      k.latency_min[p] = 1;
+      k.latency_max[p] = 3;
+    end
+    k.burst_pct     = 0;
+    k.pct_borrow    = 0;
+    k.pct_wb_send   = 100;
+    k.pct_present   = 100;
+    k.pct_same_warp = 40;
+    k.fast_credit   = 1;
+    k.pct_launch    = 100;
+    k.release_max   = 0;
+    k.pct_early     = 0;
+    k.barrier_group = 0;
+  endfunction
+
+  // ==========================================================================
+  // Peak issue rate
+  // ==========================================================================
+
+  localparam int unsigned PeakWindow  = 1024;
+  localparam int unsigned PeakSettle  = 32;
+  localparam int unsigned PeakSources = 4;
+  localparam int unsigned PeakDests   = 24;
+
+  // Set-up and body of one warp of the peak stream. A vector warp reads
+  // registers 1 to 4, which are not uniform, with its active lanes in quads
+  // 1 to 3. A scalar warp reads the U-tagged registers 1 to 4 with an
+  // immediate. Every body instruction writes the next of 24 destinations
+  // and reads only set-up registers, so no instruction of the body depends
+  // on another. A barrier ends the set-up.
+  function automatic ttc_program peak_program(int unsigned w, bit scalar, int unsigned length,
+                                              bit full_vector, ref int unsigned setup);
+    ttc_program prog;
+    ttc_gen     g;
+    lane_mask_t mask;
+    logic [OpWidth-1:0] vector_ops[10];
+    logic [OpWidth-1:0] scalar_ops[18];
+    logic [OpWidth-1:0] op;
+    int unsigned src;
+    int unsigned dst;
+    word_t       imm;
+    vector_ops = '{OP_AND, OP_OR, OP_XOR, OP_SHL, OP_SHR, OP_SRA, OP_IADD, OP_IMUL, OP_UMAX, OP_FADD};
+    scalar_ops = '{OP_IADD, OP_ISUB, OP_IMUL, OP_IMIN, OP_IMAX, OP_UMIN, OP_UMAX, OP_ICMP_LT, OP_ICMP_ULE,
+                   OP_FADD, OP_FSUB, OP_FMUL, OP_FMIN, OP_FMAX, OP_FCMP_LT, OP_FCMP_NE, OP_F2I, OP_I2F};
+    g = env.gen;
+    prog = new();
+    g.start(w);
+    mask = FullMask;
+    if (!full_vector) for (int l = 0; l < LanesPerQuad; l++) mask[l] = 0;
+
+    // set-up: registers 1 to 4 fall in every bank once
+    if (scalar) begin
+      for (int s = 1; s <= PeakSources; s++) begin
+        imm = rng.chance(50) ? 32'h3f80_0000 + (rng.word() & 32'h007f_ffff) : rng.word();
+        void'(g.emit(prog, OP_MOV, s, 0, 0, 0, 1, imm, FullMask, 0));
+      end
+    end else begin
+      void'(g.emit(prog, OP_LANE, 0, 0, 0, 0, 0, '0, FullMask, 0));
+      for (int s = 1; s <= PeakSources; s++) begin
+        void'(g.emit(prog, OP_IMUL, s, 0, 0, 0, 1, rng.word() | 1, FullMask, 0));
+      end
+    end
+    void'(g.emit(prog, OP_BAR, 0, 0, 0, 0, 0, '0, FullMask, 0));
+    setup = prog.code.size();
+
+    // body
+    for (int i = 0; i < length; i++) begin
+      dst = 8 + (i % PeakDests);
+      src = 1 + (i % PeakSources);
+      if (scalar) begin
+        op  = scalar_ops[rng.below(18)];
+        imm = op_is_fp(op) ? 32'h4000_0000 + (rng.word() & 32'h007f_ffff) : rng.word();
+        void'(g.emit(prog, op, dst, src, 0, 0, op_num_src(op) > 1, imm, FullMask, rng.chance(50)));
+      end else begin
+        op = vector_ops[rng.below(10)];
+        if (i % 2 == 0) begin
+          void'(g.emit(prog, op, dst, src, 1 + ((i + 1) % PeakSources), 0, 0, '0, mask, 0));
+        end else begin
+          void'(g.emit(prog, op, dst, src, 0, 0, 1, rng.word(), mask, 0));
+        end
+      end
+    end
+    void'(g.emit(prog, OP_EXIT, 0, 0, 0, 0, 0, '0, '0, 0));
+    return prog;
+  endfunction
+
+  // Runs the peak stream and checks every cycle of the window. Returns the
+  // cycles of the window in which each slot issued.
+  task automatic peak_round(input ttc_mode_t mode, input bit with_vector, input int unsigned length,
+                            input bit full_vector, input string what);
+    ttc_program  progs[NumWarps];
+    int unsigned setup[NumWarps];
+    longint      start;
+    longint      first_issue;
+    int unsigned vector_hits;
+    int unsigned scalar_hits;
+    int unsigned both;
+    int unsigned shown;
+    bit          need_vector;
+    steady_knobs();
+    env.knobs.barrier_group = 1;
+    setup_run(mode);
+    for (int w = 0; w < NumWarps; w++) begin
+      progs[w] = peak_program(w, !with_vector || w >= NumWarps / 2, length, full_vector, setup[w]);
+      env.fetch.fw[w].todo.push_back(progs[w]);
+    end
+
+    // every warp is launched before any slot goes out, so that one barrier
+    // holds them all
+    env.fetch.stop_seq = 0;
+    while (!env.fetch.all_stopped()) cycles(1);
+    env.fetch.stop_seq = -1;
+    while (!(env.fetch.round_done() && env.neighbours_empty())) cycles(1);
+
+    // fill: until the barrier releases the last warp, and the settling cycles
+    start = 0;
+    first_issue = -1;
+    for (int w = 0; w < NumWarps; w++) begin
+      ttc_instr bar;
+      longint   released;
+      bar = progs[w].code[setup[w] - 1];
+      released = -1;
+      for (int k = 0; k < release_cycles[w].size(); k++) begin
+        if (bar.issued && release_cycles[w][k] > bar.issue_cycle) begin
+          released = release_cycles[w][k];
+          break;
+        end
+      end
+      if (released < 0) env.model.fail($sformatf("warp %0d was never released from the barrier of the set-up", w));
+      if (released > start) start = released;
+      if (first_issue < 0 || progs[w].code[0].issue_cycle < first_issue) first_issue = progs[w].code[0].issue_cycle;
+    end
+    start += PeakSettle;
+    need_vector = with_vector;
+    tally_slots();
+    vector_hits = 0;
+    scalar_hits = 0;
+    both        = 0;
+    shown       = 0;
+    for (longint c = start; c < start + PeakWindow; c++) begin
+      bit v;
+      bit s;
+      v = slot_vector.exists(c);
+      s = slot_scalar.exists(c);
+      vector_hits += v;
+      scalar_hits += s;
+      if ((v || !need_vector) && s) both++;
+      else if (shown < 16) begin
+        shown++;
+        $display("  cycle %0d: %s slot empty", c, !s ? (need_vector && !v ? "vector and scalar" : "scalar") : "vector");
+      end
+    end
+    if (verbose) begin
+      for (longint b = first_issue; b < env.cycle; b += 64) begin
+        int unsigned v;
+        int unsigned sc;
+        v = 0;
+        sc = 0;
+        for (longint c = b; c < b + 64; c++) begin
+          v += slot_vector.exists(c);
+          sc += slot_scalar.exists(c);
+        end
+        $display("  cycles %0d to %0d: vector issues %0d, scalar issues %0d", b, b + 63, v, sc);
+      end
+    end
+    $display("peak rate, %s, mode %s: window %0d to %0d (fill %0d cycles), vector issues %0d, scalar issues %0d, cycles with every slot issuing %0d of %0d",
+             what, mode_name(mode), start, start + PeakWindow - 1, start - first_issue, vector_hits, scalar_hits,
+             both, PeakWindow);
+    if (both != PeakWindow) begin
+      env.model.fail($sformatf("peak rate not reached: %0d of %0d cycles of the window issued on every slot",
+                               both, PeakWindow));
+    end
+    end_of_run(what);
+    rounds_run++;
+  endtask
+
+  task automatic test_peak_rate();
+    ttc_mode_t mode;
+    bit        full_vector;
+    full_vector = $test$plusargs("full_vector");
+    mode = parse_mode(mode_arg == "" ? "hintu,comp" : mode_arg);
+    peak_round(mode, 1, 120, full_vector, "vector and scalar stream");
+  endtask
+
+  // ==========================================================================
+  // Corner case: partial-mask write to a U register and its reader
+  // ==========================================================================
+
+  class expand_pair;
+    ttc_instr writer;
+    ttc_instr reader;
+    bit       scalar;
+    bit       older;
+  endclass
+
+  expand_pair expand_pairs[$];
+
+  // A random partial mask, and a nonempty part of the lanes it leaves out
+  // or of the lanes it holds
+  function automatic lane_mask_t partial_mask();
+    lane_mask_t mask;
+    do mask = lane_mask_t'(rng.next()); while (mask == '0 || mask == FullMask);
+    return mask;
+  endfunction
+
+  function automatic lane_mask_t part_of(lane_mask_t lanes);
+    lane_mask_t part;
+    do part = lanes & lane_mask_t'(rng.next()); while (part == '0);
+    return part;
+  endfunction
+
+  // Each warp writes a uniform value to a register of bank 0, then a partial
+  // value that expands it, with a reader older or younger than that write.
+  // The reader is a vector instruction or a hinted scalar one, whose mask is
+  // uniform over the register. Every value is stored and compared with the
+  // value worked out here from the masks.
+  function automatic ttc_program expand_program(int unsigned w, bit scalar, bit older, int unsigned repeats);
+    ttc_program  prog;
+    ttc_gen      g;
+    int unsigned pool[$];
+    int unsigned others[$];
+    int unsigned target;
+    int unsigned result;
+    int unsigned after;
+    word_t       old_value;
+    word_t       new_value;
+    lane_mask_t  mask;
+    lane_mask_t  read_mask;
+    vec_t        merged;
+    vec_t        seen;
+    ttc_instr    writer;
+    ttc_instr    reader;
+    expand_pair  pair;
+    g = env.gen;
+    prog = new();
+    g.start(w);
+    bank_regs(w, 0, pool);
+    others = {};
+    for (int r = 3; r < NumRegs; r++) begin
+      bit in_pool;
+      in_pool = 0;
+      foreach (pool[i]) in_pool |= pool[i] == r;
+      if (!in_pool) others.push_back(r);
+    end
+    // registers 0 to 2: lane index, zero and the store address
+    void'(g.emit(prog, OP_LANE, 0, 0, 0, 0, 0, '0, FullMask, 0));
+    void'(g.emit(prog, OP_MOV,  1, 0, 0, 0, 1, 0, FullMask, 0));
+    for (int i = 0; i < repeats; i++) begin
+      target    = pool[i % pool.size()];
+      if (target < 3) target = pool[(i + 1) % pool.size()];
+      result    = others[(2 * i) % others.size()];
+      after     = others[(2 * i + 1) % others.size()];
+      old_value = 32'h0100_0000 * (w + 1) + 32'h10 * i;
+      new_value = old_value + 5;
+      mask      = partial_mask();
+      read_mask = scalar ? (rng.chance(50) ? part_of(mask) : part_of(~mask)) : FullMask;
+      for (int l = 0; l < NumLanes; l++) merged[l] = mask[l] ? new_value : old_value;
+
+      // the result register holds lane indices where the reader leaves it
+      void'(g.emit(prog, OP_LANE, result, 0, 0, 0, 0, '0, FullMask, 0));
+      void'(g.emit(prog, OP_MOV, target, 0, 0, 0, 1, old_value, FullMask, 0));
+      if (older) begin
+        reader = scalar ? g.emit(prog, OP_IADD, result, target, 0, 0, 1, 0, read_mask, 1)
+                        : g.emit(prog, OP_OR, result, target, 0, 0, 1, 0, read_mask, 0);
+        writer = g.emit(prog, OP_MOV, target, 0, 0, 0, 1, new_value, mask, 0);
+        for (int l = 0; l < NumLanes; l++) seen[l] = read_mask[l] ? old_value : l;
+      end else begin
+        writer = g.emit(prog, OP_MOV, target, 0, 0, 0, 1, new_value, mask, 0);
+        reader = scalar ? g.emit(prog, OP_IADD, result, target, 0, 0, 1, 0, read_mask, 1)
+                        : g.emit(prog, OP_OR, result, target, 0, 0, 1, 0, read_mask, 0);
+        for (int l = 0; l < NumLanes; l++) seen[l] = read_mask[l] ? merged[l] : l;
+      end
+      void'(g.emit(prog, OP_OR, after, target, 0, 0, 1, 0, FullMask, 0));
+      pair        = new();
+      pair.writer = writer;
+      pair.reader = reader;
+      pair.scalar = scalar;
+      pair.older  = older;
+      expand_pairs.push_back(pair);
+      store_check(prog, result, 0, 2, 1, seen);
+      store_check(prog, after, 0, 2, 1, merged);
+    end
+    void'(g.emit(prog, OP_EXIT, 0, 0, 0, 0, 0, '0, '0, 0));
+    return prog;
+  endfunction
+
+  // The reader and the write cannot overlap on one register, because the
+  // hazard rules hold the younger of the two. The case counts when they
+  // came as close as the rules allow: a younger reader that was in its
+  // warp's buffer before the writer's result reached the block and issued
+  // after it, so it waited through the expansion; or a writer that was in the
+  // buffer when the older reader issued, so it waited while the reader's
+  // source was not yet captured, which takes two cycles after issue.
+  task automatic test_expand_reader();
+    string       modes[3];
+    int unsigned hits[2][2];
+    int unsigned delayed;
+    ttc_mode_t   mode;
+    modes = '{"hintu,comp", "hint,comp", "hintu"};
+    for (int s = 0; s < 2; s++) for (int o = 0; o < 2; o++) hits[s][o] = 0;
+    delayed = 0;
+    for (int r = 0; r < 3; r++) begin
+      shake_knobs();
+      env.knobs.barrier_group   = 0;
+      env.knobs.bank0_only      = 1;
+      env.knobs.pct_uniform_reg = 80;
+      env.knobs.m_full          = 70;
+      env.knobs.m_partial       = 30;
+      mode = parse_mode(mode_arg == "" ? modes[r] : mode_arg);
+      mode.overflow_en = 0;
+      setup_run(mode);
+      expand_pairs = {};
+      for (int w = 0; w < NumWarps; w++) begin
+        if (w < 8) env.fetch.fw[w].todo.push_back(expand_program(w, w % 2, (w / 2) % 2, 6));
+        else       env.fetch.fw[w].todo.push_back(env.gen.make_program(w, 0));
+      end
+      run_programs($sformatf("expansion programs in mode %s", mode_name(mode)));
+      foreach (expand_pairs[i]) begin
+        expand_pair pair;
+        pair = expand_pairs[i];
+        if (!pair.writer.issued || !pair.reader.issued) continue;
+        if (pair.older) begin
+          if (pair.writer.accept_cycle >= 0 && pair.writer.accept_cycle <= pair.reader.issue_cycle &&
+              pair.writer.issue_cycle > pair.reader.issue_cycle + 1) hits[pair.scalar][1]++;
+          if (!pair.scalar && pair.reader.dispatch_cycle > pair.reader.issue_cycle + 3) delayed++;
+        end else begin
+          if (pair.writer.act_exp == 0) continue;
+          if (pair.reader.accept_cycle >= 0 && pair.reader.accept_cycle <= pair.writer.wb_cycle &&
+              pair.reader.issue_cycle > pair.writer.wb_cycle) hits[pair.scalar][0]++;
+        end
+      end
+    end
+    require_case("vector reader younger than the expanding write", hits[0][0]);
+    require_case("scalar reader younger than the expanding write", hits[1][0]);
+    require_case("vector reader older than the expanding write", hits[0][1]);
+    require_case("scalar reader older than the expanding write", hits[1][1]);
+    $display("  older vector readers dispatched late by bank contention: %0d", delayed);
+  endtask
+
+  // ==========================================================================
+  // Corner case: every scalar collector busy
+  // ==========================================================================
+
+  // Warps of scalar-set work with U-tagged sources in bank 0, where the
+  // compressed results of every warp are written too, so that scalar reads
+  // wait and the scalar collectors fill. The directed part feeds binary32
+  // subnormals to hinted instructions and reads every result with a vector
+  // instruction, so that each one is compared at a SIMD port whichever path
+  // made it. With overflow allowed the case is an
+  // overflow issue, which the specification permits only with no scalar
+  // collector free. With overflow forbidden it is STALL_SCU, the counter of
+  // cycles in which eligible work lacked only a scalar collector.
+  function automatic ttc_program subnormal_program(int unsigned w, int unsigned length);
+    ttc_program  prog;
+    ttc_gen      g;
+    int unsigned pool[$];
+    int unsigned others[$];
+    word_t       values[6];
+    logic [OpWidth-1:0] ops[8];
+    logic [OpWidth-1:0] op;
+    int unsigned dst;
+    int unsigned a;
+    int unsigned b;
+    values = '{32'h0000_0001, 32'h807f_ffff, 32'h0040_0000, 32'h0080_0000, 32'h8080_0001, 32'h3f00_0000};
+    ops    = '{OP_FADD, OP_FSUB, OP_FMUL, OP_FFMA, OP_FMIN, OP_FMAX, OP_FCMP_LT, OP_F2I};
+    g = env.gen;
+    prog = new();
+    g.start(w);
+    bank_regs(w, 0, pool);
+    while (pool[0] < 4) void'(pool.pop_front());
+    others = {};
+    for (int r = 4; r < NumRegs; r++) if (reg_bank(warp_t'(w), reg_t'(r)) != '0) others.push_back(r);
+    void'(g.emit(prog, OP_LANE, 0, 0, 0, 0, 0, '0, FullMask, 0));
+    void'(g.emit(prog, OP_MOV,  1, 0, 0, 0, 1, 0, FullMask, 0));
+    for (int i = 0; i < 6; i++) void'(g.emit(prog, OP_MOV, pool[i], 0, 0, 0, 1, values[i], FullMask, 1));
+    for (int i = 0; i < length; i++) begin
+      op  = ops[rng.below(8)];
+      a   = pool[rng.below(6)];
+      b   = pool[rng.below(6)];
+      dst = pool[6 + rng.below(pool.size() - 6)];
+      void'(g.emit(prog, op, dst, a, b, pool[rng.below(6)], 0, '0, FullMask, 1));
+      // a vector read shows every result at a port, whichever path made it
+      void'(g.emit(prog, OP_OR, others[i % others.size()], dst, 0, 0, 1, 0, FullMask, 0));
+      if (i % 8 == 7) begin
+        void'(g.emit(prog, OP_IADD, 3, 0, 0, 0, 1, DumpBase + w * NumRegs * NumLanes + i * NumLanes, FullMask, 0));
+        void'(g.emit(prog, OP_ST, 0, 3, 1, dst, 0, '0, FullMask, 0));
+      end
+    end
+    void'(g.emit(prog, OP_EXIT, 0, 0, 0, 0, 0, '0, '0, 0));
+    return prog;
+  endfunction
+
+  task automatic test_scalar_busy();
+    ttc_mode_t   mode;
+    logic [31:0] stalls;
+    logic        error;
+    int unsigned overflow_fp[2];
+    int unsigned scalar_fp[2];
+    int unsigned stalled[2];
+    int unsigned overflowed;
+    overflow_fp = '{0, 0};
+    scalar_fp   = '{0, 0};
+    stalled     = '{0, 0};
+    overflowed  = 0;
+    for (int r = 0; r < 4; r++) begin
+      shake_knobs();
+      for (int p = 0; p < 4; p++) env.knobs.ready_pct[p] = 100;
+      env.knobs.burst_pct       = 0;
+      env.knobs.barrier_group   = 0;
+      env.knobs.bank0_only      = 1;
+      env.knobs.pct_uniform_reg = 90;
+      env.knobs.pct_hint        = 100;
+      env.knobs.pct_lane_source = 10;
+      env.knobs.m_full          = 90;
+      env.knobs.m_zero          = 0;
+      env.knobs.w_scalar_fp     = 40;
+      env.knobs.w_scalar_int    = 30;
+      env.knobs.w_vector        = 4;
+      env.knobs.w_sfu           = 2;
+      env.knobs.w_mem           = 2;
+      env.knobs.w_bar           = 0;
+      env.knobs.pct_dump        = 100;
+      env.knobs.pct_present     = 100;
+      env.knobs.fast_credit     = 1;
+      mode = parse_mode("hintu,comp");
+      mode.overflow_en = r < 2;
+      mode.ftz         = r % 2;
+      setup_run(mode);
+      for (int w = 0; w < NumWarps; w++) begin
+        if (w % 4 == 0) env.fetch.fw[w].todo.push_back(subnormal_program(w, 60));
+        else            env.fetch.fw[w].todo.push_back(env.gen.make_program(w, 0));
+      end
+      while (!(env.fetch.round_done() && env.neighbours_empty())) cycles(1);
+      apb_read(RegCntBase + 12'(8 * CNT_STALL_SCU), stalls, error);
+      foreach (env.model.window[i]) begin
+        ttc_instr ins;
+        ins = env.model.window[i];
+        if (!ins.eligible) continue;
+        if (ins.dispatched) begin
+          overflowed++;
+          if (touches_subnormal(ins)) overflow_fp[mode.ftz]++;
+        end else if (touches_subnormal(ins)) begin
+          scalar_fp[mode.ftz]++;
+        end
+      end
+      if (!mode.overflow_en && !error) stalled[mode.ftz] += stalls;
+      $display("  round %0d, mode %s: STALL_SCU %0d", r, mode_name(mode), stalls);
+      end_of_run($sformatf("scalar-busy programs in mode %s", mode_name(mode)));
+      rounds_run++;
+    end
+    require_case("overflow issues with overflow allowed", overflowed);
+    require_case("overflow issues of binary32 work on subnormals, IEEE subnormals", overflow_fp[0]);
+    require_case("overflow issues of binary32 work on subnormals, flushed subnormals", overflow_fp[1]);
+    require_case("scalar-pipeline binary32 work on subnormals, IEEE subnormals", scalar_fp[0]);
+    require_case("scalar-pipeline binary32 work on subnormals, flushed subnormals", scalar_fp[1]);
+    require_case("STALL_SCU cycles with overflow forbidden, IEEE subnormals", stalled[0]);
+    require_case("STALL_SCU cycles with overflow forbidden, flushed subnormals", stalled[1]);
+  endtask
+
+  // ==========================================================================
+  // Corner case: barrier release with scalar work in flight
+  // ==========================================================================
+
+  // Each warp issues hinted scalar work, then BAR, then reads the scalar
+  // results on both paths. The barrier unit releases in the first cycle the
+  // arrive bit allows, two cycles after BAR issues. A scalar instruction
+  // makes its pipeline request from its collector no earlier than 3 cycles
+  // after issue and has a result no earlier than 7 (interface
+  // specification, Section 11). A release within 3 cycles of its issue
+  // therefore finds it in a collector, and within 6 cycles in a collector
+  // or a pipeline.
+  function automatic ttc_program barrier_program(int unsigned w, int unsigned phases);
+    ttc_program  prog;
+    ttc_gen      g;
+    int unsigned first;
+    word_t       base;
+    vec_t        values;
+    logic [OpWidth-1:0] ops[4];
+    ops = '{OP_IADD, OP_IMUL, OP_ISUB, OP_UMAX};
+    g = env.gen;
+    prog = new();
+    g.start(w);
+    void'(g.emit(prog, OP_LANE, 0, 0, 0, 0, 0, '0, FullMask, 0));
+    void'(g.emit(prog, OP_MOV,  1, 0, 0, 0, 1, 0, FullMask, 0));
+    void'(g.emit(prog, OP_MOV,  3, 0, 0, 0, 1, 100 + w, FullMask, 1));
+    void'(g.emit(prog, OP_MOV,  4, 0, 0, 0, 1, 7, FullMask, 1));
+    base = 100 + w;
+    for (int p = 0; p < phases; p++) begin
+      first = 8 + 4 * (p % 4);
+      for (int i = 0; i < 3; i++) begin
+        void'(g.emit(prog, ops[(p + i) % 4], first + i, 3, 4, 0, 0, '0, FullMask, 1));
+      end
+      void'(g.emit(prog, OP_BAR, 0, 0, 0, 0, 0, '0, FullMask, 0));
+      // both paths read the results
+      void'(g.emit(prog, OP_IADD, first + 3, first, first + 1, 0, 0, '0, FullMask, 1));
+      void'(g.emit(prog, OP_XOR, 5, first + 2, 0, 0, 1, 32'h55, FullMask, 0));
+      void'(g.emit(prog, OP_IADD, 3, 3, 0, 0, 1, 1, FullMask, 1));
+      for (int l = 0; l < NumLanes; l++) values[l] = alu_lane(ops[(p + 2) % 4], 0, 0, base, 7, 0, l) ^ 32'h55;
+      store_check(prog, 5, 0, 2, 1, values);
+      for (int l = 0; l < NumLanes; l++) begin
+        values[l] = alu_lane(ops[p % 4], 0, 0, base, 7, 0, l) + alu_lane(ops[(p + 1) % 4], 0, 0, base, 7, 0, l);
+      end
+      store_check(prog, first + 3, 0, 2, 1, values);
+      base++;
+    end
+    void'(g.emit(prog, OP_EXIT, 0, 0, 0, 0, 0, '0, '0, 0));
+    return prog;
+  endfunction
+
+  task automatic test_barrier_scalar();
+    ttc_mode_t   mode;
+    int unsigned in_collector;
+    int unsigned in_flight;
+    int unsigned releases;
+    in_collector = 0;
+    in_flight    = 0;
+    releases     = 0;
+    for (int r = 0; r < 4; r++) begin
+      shake_knobs();
+      steady_knobs();
+      env.knobs.barrier_group = r % 2;
+      mode = parse_mode(r < 2 ? "hintu,comp" : "hint");
+      mode.overflow_en = 0;
+      setup_run(mode);
+      for (int w = 0; w < NumWarps; w++) env.fetch.fw[w].todo.push_back(barrier_program(w, 6));
+      run_programs($sformatf("barrier programs, %s barrier, mode %s", (r % 2) ? "group" : "solo", mode_name(mode)));
+      for (int w = 0; w < NumWarps; w++) begin
+        ttc_instr code[$];
+        code = env.model.warp[w].code;
+        foreach (code[i]) begin
+          longint released;
+          if (code[i].op != OP_BAR || !code[i].issued) continue;
+          released = -1;
+          for (int k = 0; k < release_cycles[w].size(); k++) begin
+            if (release_cycles[w][k] > code[i].issue_cycle) begin
+              released = release_cycles[w][k];
+              break;
+            end
+          end
+          if (released < 0) continue;
+          releases++;
+          for (int j = i - 1; j >= 0 && j >= i - 3; j--) begin
+            if (!on_scalar_slot(code[j])) continue;
+            if (released <= code[j].issue_cycle + 3) in_collector++;
+            else if (released <= code[j].issue_cycle + 6) in_flight++;
+          end
+        end
+      end
+    end
+    $display("  releases after BAR: %0d", releases);
+    require_case("release with scalar work of the warp in a collector", in_collector);
+    require_case("release with scalar work of the warp in a collector or pipeline, 4 to 6 cycles after issue", in_flight);
+  endtask
+
+  // ==========================================================================
+  // Corner case: one active lane in a quad being written
+  // ==========================================================================
+
+  // Hinted scalar reads of one lane of registers that are not uniform, so
+  // that only the quad of that lane holds the value, among full-mask vector
+  // writes to the same bank from every warp. A read of any other quad would
+  // return another lane's value, which the stored results show.
+  function automatic ttc_program lane_program(int unsigned w, int unsigned repeats);
+    ttc_program  prog;
+    ttc_gen      g;
+    int unsigned pool[$];
+    int unsigned others[$];
+    int unsigned source;
+    int unsigned result;
+    int unsigned lane;
+    word_t       factor;
+    word_t       offset;
+    vec_t        values;
+    g = env.gen;
+    prog = new();
+    g.start(w);
+    bank_regs(w, 0, pool);
+    while (pool[0] < 3) void'(pool.pop_front());
+    others = {};
+    for (int r = 3; r < NumRegs; r++) if (reg_bank(warp_t'(w), reg_t'(r)) != '0) others.push_back(r);
+    void'(g.emit(prog, OP_LANE, 0, 0, 0, 0, 0, '0, FullMask, 0));
+    void'(g.emit(prog, OP_MOV,  1, 0, 0, 0, 1, 0, FullMask, 0));
+    for (int i = 0; i < repeats; i++) begin
+      source = pool[i % 4];
+      result = others[i % others.size()];
+      lane   = rng.below(NumLanes);
+      factor = rng.word() | 1;
+      offset = rng.word();
+      void'(g.emit(prog, OP_IMUL, source, 0, 0, 0, 1, factor, FullMask, 0));
+      void'(g.emit(prog, OP_LANE, result, 0, 0, 0, 0, '0, FullMask, 0));
+      // full-mask writes to the same bank around the read
+      for (int k = 0; k < 3; k++) begin
+        void'(g.emit(prog, OP_XOR, pool[4 + (i + k) % (pool.size() - 4)], 0, 0, 0, 1, rng.word(), FullMask, 0));
+      end
+      void'(g.emit(prog, OP_IADD, result, source, 0, 0, 1, offset, lane_mask_t'(1) << lane, 1));
+      for (int l = 0; l < NumLanes; l++) values[l] = (l == lane) ? word_t'(lane) * factor + offset : l;
+      store_check(prog, result, 0, 2, 1, values);
+    end
+    void'(g.emit(prog, OP_EXIT, 0, 0, 0, 0, 0, '0, '0, 0));
+    return prog;
+  endfunction
+
+  // The meeting of the read and the write inside the register file is not
+  // seen at the ports. The case counts a one-lane scalar read whose request
+  // cycle, the cycle after issue, found a write to its subarray at the head
+  // of a writeback queue that was full, because the port refused a result.
+  task automatic test_lane_write();
+    ttc_mode_t   mode;
+    int unsigned met;
+    int unsigned reads;
+    met   = 0;
+    reads = 0;
+    for (int r = 0; r < 4; r++) begin
+      shake_knobs();
+      steady_knobs();
+      for (int p = 0; p < 4; p++) begin
+        env.knobs.latency_min[p] = 1;
+        env.knobs.latency_max[p] = 2;
+      end
+      env.knobs.bank0_only      = 1;
+      env.knobs.pct_uniform_reg = 10;
+      env.knobs.m_full          = 90;
+      env.knobs.m_zero          = 0;
+      env.knobs.w_vector        = 40;
+      env.knobs.w_scalar_int    = 10;
+      env.knobs.w_scalar_fp     = 10;
+      env.knobs.w_bar           = 0;
+      env.knobs.pct_hint        = 0;
+      mode = parse_mode(r % 2 ? "hintu" : "hint");
+      setup_run(mode);
+      queued_writes.delete();
+      for (int w = 0; w < NumWarps; w++) begin
+        if (w % 2 == 0) env.fetch.fw[w].todo.push_back(lane_program(w, 12));
+        else            env.fetch.fw[w].todo.push_back(env.gen.make_program(w, 0));
+      end
+      run_programs($sformatf("one-lane read programs in mode %s", mode_name(mode)));
+      foreach (env.model.window[i]) begin
+        ttc_instr    ins;
+        int unsigned bank;
+        int unsigned quad;
+        ins = env.model.window[i];
+        if (!on_scalar_slot(ins) || $countones(ins.mask) != 1 || ins.src_u[0]) continue;
+        reads++;
+        bank = reg_bank(warp_t'(ins.warp), reg_t'(ins.src[0]));
+        quad = 0;
+        for (int l = 0; l < NumLanes; l++) if (ins.mask[l]) quad = l / LanesPerQuad;
+        if (queued_writes.exists(ins.issue_cycle + 1) && queued_writes[ins.issue_cycle + 1][bank * NumQuads + quad]) met++;
+      end
+    end
+    $display("  one-lane scalar reads: %0d", reads);
+    require_case("one-lane scalar read requested while a write to its subarray waited in a full queue", met);
+  endtask
+
+  // ==========================================================================
+  // Corner case: reset under full traffic
+  // ==========================================================================
+
+  // The reset falls in the cycle after its trigger is seen at the ports:
+  // a result whose write expands a U register was taken (its quad-0 read,
+  // merge and write take three cycles, so the reset finds it unfinished),
+  // the vector collectors were all found in use while no port was ready,
+  // or a writeback port refused a result because its queue was full. The
+  // first cycle after reset then carries an access on every port.
+  task automatic test_reset_traffic();
+    string       names[3];
+    int unsigned hits[3];
+    int unsigned kind;
+    longint      deadline;
+    bit          fired;
+    ttc_mode_t   mode;
+    names = '{"reset while an expansion is in flight", "reset with every vector collector in use",
+              "reset with a full writeback queue"};
+    hits  = '{0, 0, 0};
+    for (int r = 0; r < 9; r++) begin
+      kind = r % 3;
+      shake_knobs();
+      default_mix();
+      env.knobs.barrier_group = 0;
+      mode = pick_mode();
+      case (kind)
+        0: begin
+          env.knobs.pct_uniform_reg = 90;
+          env.knobs.m_full          = 40;
+          env.knobs.m_partial       = 30;
+          env.knobs.m_single        = 15;
+          env.knobs.m_quad          = 15;
+          if (mode_arg == "") mode.compress_en = 1;
+        end
+        1: begin
+          for (int p = 0; p < 4; p++) env.knobs.ready_pct[p] = 0;
+          env.knobs.burst_pct = 0;
+          env.knobs.w_vector  = 30;
+          env.knobs.w_sfu     = 2;
+          env.knobs.w_mem     = 2;
+        end
+        default: begin
+          steady_knobs();
+          env.knobs.bank0_only = 1;
+          env.knobs.w_vector   = 40;
+          env.knobs.m_full     = 90;
+        end
+      endcase
+      setup_run(mode);
+      queue_programs(NumWarps, 0);
+      deadline = env.cycle + 4000;
+      fired    = 0;
+      while (!fired && env.cycle < deadline) begin
+        cycles(1);
+        case (kind)
+          0:       foreach (env.wb.taken[i]) fired |= env.wb.taken[i].act_exp != 0;
+          1:       fired = vector_full_cycle == env.cycle - 1;
+          default: fired = queue_full_cycle == env.cycle;
+        endcase
+      end
+      if (fired) hits[kind]++;
+      if (verbose) $display("  reset %0d (%s): %s at cycle %0d", r, names[kind], fired ? "triggered" : "not triggered", env.cycle);
+      if (kind == 0 && rng.chance(50)) cycles(1);
+      reset_in_traffic(rng.between(1, 5));
+      shake_knobs();
+      default_mix();
+      env.knobs.barrier_group = 0;
+      round_start = env.cycle;
+      while (!(env.fetch.round_done() && env.neighbours_empty())) cycles(1);
+      end_of_run($sformatf("reset %0d", r));
+    end
+    run_round(NumWarps, rng.below(NumWarps), 0, 0);
+    foreach (names[k]) require_case(names[k], hits[k]);
   endtask
 
   // ==========================================================================
@@ -1059,6 +1991,7 @@ module tb_top;
     verbose = $test$plusargs("verbose");
     rng = new(seed ^ 64'h5eed);
     env = new(seed);
+    monitor_reset();
     env.knobs.regs_max = (NumRegs > 24) ? 20 : NumRegs - 3;
     env.knobs.regs_min = (NumRegs > 24) ? 6 : 3;
     $display("test %s seed %0d, %0d warps, %0d registers, %0d lanes", test_name, seed, NumWarps, NumRegs, NumLanes);
@@ -1111,6 +2044,12 @@ module tb_top;
         test_random_fixed(rounds, 0, 1);
       end
       "simd_ports": test_simd_ports();
+      "peak_rate":      test_peak_rate();
+      "expand_reader":  test_expand_reader();
+      "scalar_busy":    test_scalar_busy();
+      "barrier_scalar": test_barrier_scalar();
+      "lane_write":     test_lane_write();
+      "reset_traffic":  test_reset_traffic();
       default:  env.model.fail($sformatf("unknown test %s", test_name));
     endcase
 
