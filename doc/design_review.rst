@@ -39,8 +39,8 @@ DR-04  ST then LD of one warp: the store waits on a       Serious   Memory colle
        first. A store before BAR is overtaken by                    until the warp has no undispatched memory
        another warp's load after the barrier                        instruction
 DR-05  A compressed write to bank 0 quad 0 while          Serious   A write refused for 8 cycles blocks read    formal-arb (read and write bounds),
-       collectors keep reading U registers there:                   promotion on its subarray. Read bound 48    test-arb-full, test-top-quad0
-       promoted reads win in turn and the write is                  and write bound 44 cycles
+       collectors keep reading U registers there:                   promotion on its subarray. Read bound 48    test-arb-full, test-top-quad0,
+       promoted reads win in turn and the write is                  and write bound 44 cycles                   test-top-scalar-busy
        never granted
 DR-06  Arbitration with round-robin over about 17         Serious   Flop-driven request vectors, one flexible   make synth (full size, arbiter paths)
        requesters and a serial placement of 12                      allocator per bank in parallel, pending
@@ -49,24 +49,24 @@ DR-07  The issue loop (lookups, pick, scoreboard          Serious   Scoreboard u
        update) is 20 to 23 levels and cannot simply be              pick, with a same-warp bypass against the   formal-hazard (bounded), make synth
        pipelined                                                    instruction issued in the previous cycle
 DR-08  Four scalar collectors each busy four cycles       Serious   A scalar collector counts as free in the    test-top-scalar-rate, target (b) in
-       cap scalar issue at 1.0 per cycle, and conflicts             cycle it is certain to dispatch. Flexible   test-top-kernels
+       cap scalar issue at 1.0 per cycle, and conflicts             cycle it is certain to dispatch. Flexible   test-top-kernels, test-top-peak-rate
        put target (b) at risk with overflow forbidden               reads prefer quads 1 to 3
 DR-09  Proofs at the small size with full collectors,     Serious   Arbiter proved alone with free requests.    formal-arb and formal-grant proved; the
                                                                                                                 top-level proofs pass bounded, 12 to 16 steps
        32-bit data and the FMA in one cone do not                   Top-level proofs with tags and free
        finish                                                       datapath values, U property on one tracked
                                                                     register, depths stated
-DR-10  "All lanes hold one value" is false on the         Minor     The invariant is stated on quad 0 and on    test-top-compress, formal-uniform (bounded)
-       array under compression, where quads 1 to 3 are              the values that reads return
+DR-10  "All lanes hold one value" is false on the         Minor     The invariant is stated on quad 0 and on    test-top-compress, formal-uniform (bounded),
+       array under compression, where quads 1 to 3 are              the values that reads return                test-top-expand-reader
        stale
 DR-11  A 2-bit pending-read count makes the fourth        Minor     4-bit counts, enough for every collector    test-top-readers, test-frontend-full
        reader of one register wait
-DR-12  A scalar result queue smaller than the credit      Minor     Eight entries per scalar pipeline           test-top-scalar-rate
+DR-12  A scalar result queue smaller than the credit      Minor     Eight entries per scalar pipeline           test-top-scalar-rate, test-top-peak-rate
        round trip throttles the scalar pipelines
 DR-13  A launch and the warp's first slot in one          Minor     Registered arrive and warp-done, no space   test-top-launch-release,
        cycle, or a release in the cycle BAR issues,                 for a warp that is not active, a launched   test-frontend-full
        meet a warp state that is not yet updated                    warp takes slots from the next cycle
-DR-14  An execution neighbour that is not reset           Minor     Neighbours are reset with the block         test-top-reset
+DR-14  An execution neighbour that is not reset           Minor     Neighbours are reset with the block         test-top-reset, test-top-reset-traffic
        returns a pre-reset result for a register that               (interface specification, Section 2)
        is pending again after relaunch
 DR-15  SoftFloat defines no min or max, and its NaN       Minor     minimumNumber and maximumNumber with -0     test-spipe (signed zeros and NaNs in both
@@ -94,6 +94,6 @@ DR-17  Instructions decoded past EXIT reach a free        Serious   Each launch 
        new program)
 DR-18  The hint is undefined. r3 = r1 - r2 with r1 =      Serious   The hint is defined as a promise that       Reference model check in every
        100 + lane and r2 = lane is uniform in its                   every register source holds one value in    top-level test, test-top-kernels
-       result, but a scalar read of the two sources may             its active lanes (interface                 (hints truthful by construction)
-       use two lanes and write 92                                   specification, Section 6.2)
+       result, but a scalar read of the two sources may             its active lanes (interface                 (hints truthful by construction),
+       use two lanes and write 92                                   specification, Section 6.2)                 test-top-expand-reader
 =====  =================================================  ========  ==========================================  ==========================================
