@@ -1269,7 +1269,7 @@ module tb_top;
   // and reads only set-up registers, so no instruction of the body depends
   // on another. A barrier ends the set-up.
   function automatic ttc_program peak_program(int unsigned w, bit scalar, int unsigned length,
-                                              bit full_vector, ref int unsigned setup);
+                                              bit full_vector);
     ttc_program prog;
     ttc_gen     g;
     lane_mask_t mask;
@@ -1301,7 +1301,6 @@ module tb_top;
       end
     end
     void'(g.emit(prog, OP_BAR, 0, 0, 0, 0, 0, '0, FullMask, 0));
-    setup = prog.code.size();
 
     // body
     for (int i = 0; i < length; i++) begin
@@ -1341,7 +1340,8 @@ module tb_top;
     env.knobs.barrier_group = 1;
     setup_run(mode);
     for (int w = 0; w < NumWarps; w++) begin
-      progs[w] = peak_program(w, !with_vector || w >= NumWarps / 2, length, full_vector, setup[w]);
+      progs[w] = peak_program(w, !with_vector || w >= NumWarps / 2, length, full_vector);
+      foreach (progs[w].code[i]) if (progs[w].code[i].op == OP_BAR) setup[w] = i + 1;
       env.fetch.fw[w].todo.push_back(progs[w]);
     end
 
