@@ -52,4 +52,23 @@ report_checks -path_count 20 -group_path_count 20 > $out_dir/paths.rpt
 report_design_area                   > $out_dir/area.rpt
 report_cell_usage                    > $out_dir/cells.rpt
 report_memories                      > $out_dir/memories.rpt
+
+# Worst path into each unit of the top
+set units {u_rst_sync u_ibuf u_warp_sched u_scoreboard u_collect u_bank_arb u_vrf
+           g_spipe u_wb u_csr u_counters}
+set unit_file $out_dir/unit.rpt
+set handle    [open $out_dir/units.rpt w]
+foreach unit $units {
+  file delete $unit_file
+  report_checks -to [get_cells -quiet "${unit}*"] -path_count 1 -format end > $unit_file
+  set reader [open $unit_file r]
+  set line   [string trim [read $reader]]
+  close $reader
+  if {![string match "Endpoint *" $line]} {
+    set line "no timed path"
+  }
+  puts $handle "$unit: $line"
+}
+close $handle
+file delete $unit_file
 write_netlist $out_dir/$top.v

@@ -19,3 +19,6 @@ run_elab = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches $(3) -f $(1)
 
 # Synthesis of the full design (tools/synth.tcl reads its settings from the environment)
 run_synth = $(SYNTHESIS) tools/synth.tcl
+
+# Synthesis summary: cells, slack of the layout estimate, worst path per unit
+synth_summary = summary() { grep -E 'FLOW-04[012]' $$1/synth.log && cat $$1/units.rpt; }; summary
