@@ -196,7 +196,10 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(run_synth) $(RTL_FULL) ttc_top $(BUILD)/synth TTC_ASAP7_MACROS > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
-	@grep -E 'FLOW-04[012]' $(BUILD)/synth/synth.log
+	@$(synth_summary) $(BUILD)/synth
+
+# Place and route, unit by unit (make -j2 pnr)
+include tools/pnr.mk
 
 clean:
 	rm -rf $(BUILD)

@@ -10,7 +10,10 @@ set output_max     500
 set output_min     50
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
-set_clock_uncertainty 100 [get_clocks clk]
+# Setup keeps 100 ps for jitter and skew. A hold check launches and captures on
+# the same edge, where jitter cancels, so hold keeps only a skew margin.
+set_clock_uncertainty -setup 100 [get_clocks clk]
+set_clock_uncertainty -hold  20  [get_clocks clk]
 
 # Port budgets
 set clock_index [lsearch [all_inputs] [get_ports clk_i]]

@@ -1,0 +1,134 @@
+# ============================================================================
+# config.mk
+# Layout settings of every place and route run
+# ============================================================================
+
+# PNR_RUN names the run. The runs share this file and syn/ttc_top.sdc, and
+# differ only in the top, the size and the floorplan below.
+PNR_RUN     ?= spipe
+PROJECT_DIR := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM        = asap7
+export DESIGN_NICKNAME = $(PNR_RUN)
+export SDC_FILE        = $(PROJECT_DIR)/syn/ttc_top.sdc
+
+RTL_FILES := $(shell grep -E '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_full.f)
+
+export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(RTL_FILES))
+
+# ============================================================================
+# Corners
+# ============================================================================
+
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+# Scalar pipeline, one of the two, at full width
+ifeq ($(PNR_RUN),spipe)
+export DESIGN_NAME      = ttc_spipe
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+# Bank arbiter at full size, its subarray commands timed to the ports. Its
+# 10,558 pins set the die, and they take every track.
+ifeq ($(PNR_RUN),arb)
+export DESIGN_NAME      = ttc_bank_arb
+export VERILOG_DEFINES  =
+export DIE_AREA         = 0 0 150 150
+export CORE_AREA        = 5 5 145 145
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+
+# Arbiter, register file and crossbar with the ASAP7 macros, small size. Its
+# 11,636 pins take every track.
+ifeq ($(PNR_RUN),arb_vrf)
+export DESIGN_NAME      = ttc_arb_vrf
+export VERILOG_FILES   += $(PROJECT_DIR)/syn/ttc_arb_vrf.sv
+export VERILOG_DEFINES  = -D TTC_CFG_SMALL -D TTC_ASAP7_MACROS
+export DIE_AREA         = 0 0 260 260
+export CORE_AREA        = 10 10 250 250
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+export MACRO_USE        = 1
+endif
+
+# Instruction buffer and warp scheduler at full size
+ifeq ($(PNR_RUN),ibuf)
+export DESIGN_NAME      = ttc_ibuf
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),warp_sched)
+export DESIGN_NAME      = ttc_warp_sched
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+# The scoreboard holds a quarter of the full design, so it runs small
+ifeq ($(PNR_RUN),scoreboard)
+export DESIGN_NAME      = ttc_scoreboard
+export VERILOG_DEFINES  = -D TTC_CFG_SMALL
+export CORE_UTILIZATION = 50
+endif
+
+# Collectors at small size, with a die set by their 256-bit operand pins
+ifeq ($(PNR_RUN),collect)
+export DESIGN_NAME      = ttc_collect
+export VERILOG_DEFINES  = -D TTC_CFG_SMALL
+export DIE_AREA         = 0 0 200 200
+export CORE_AREA        = 5 5 195 195
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+
+ifeq ($(PNR_RUN),wb)
+export DESIGN_NAME      = ttc_wb
+export VERILOG_DEFINES  = -D TTC_CFG_SMALL
+export DIE_AREA         = 0 0 110 110
+export CORE_AREA        = 5 5 105 105
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+endif
+
+# Registers, counters and the reset synchronizer at full size
+ifeq ($(PNR_RUN),csr)
+export DESIGN_NAME      = ttc_csr
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),counters)
+export DESIGN_NAME      = ttc_counters
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),rst_sync)
+export DESIGN_NAME      = ttc_rst_sync
+export VERILOG_DEFINES  =
+export DIE_AREA         = 0 0 12 12
+export CORE_AREA        = 2 2 10 10
+endif
+
+# ============================================================================
+# Macros
+# ============================================================================
+
+ifeq ($(MACRO_USE),1)
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*
+endif
+
+ifndef DESIGN_NAME
+$(error PNR_RUN $(PNR_RUN) is not a run of this file)
+endif
+
+export PLACE_DENSITY_LB_ADDON = 0.10
+export POST_FINAL_REPORT_TCL  = $(PROJECT_DIR)/syn/signoff_report.tcl
