@@ -36,7 +36,7 @@ mkdir -p "$results" "$logs" "$work/reports/asap7/$run/base"
   set +u
   # shellcheck disable=SC1091
   source "$work/objects/asap7/$run/base/vars.sh"
-  export NUM_CORES=$cores PNR_TOOL=laypnr
+  export NUM_CORES=$cores PNR_TOOL=laypnr SYNTH_GATESYN_TCL=$root/tools/pnr_synth.tcl
   cd "$root"
   gatesyn --orfs
 ) > "$logs/1_2_gatesyn.log" 2>&1 || { tail -n 20 "$logs/1_2_gatesyn.log"; exit 1; }
