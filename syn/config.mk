@@ -37,24 +37,21 @@ export CORE_UTILIZATION = 50
 endif
 
 # Bank arbiter at full size, its subarray commands timed to the ports. Its
-# 10,558 pins set the die, and they take every track.
+# 10,558 pins set the die.
 ifeq ($(PNR_RUN),arb)
 export DESIGN_NAME      = ttc_bank_arb
 export VERILOG_DEFINES  =
 export DIE_AREA         = 0 0 150 150
 export CORE_AREA        = 5 5 145 145
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 
-# Arbiter, register file and crossbar with the ASAP7 macros, small size. Its
-# 11,636 pins take every track.
+# Arbiter, register file and crossbar with the ASAP7 macros, small size
 ifeq ($(PNR_RUN),arb_vrf)
 export DESIGN_NAME      = ttc_arb_vrf
 export VERILOG_FILES   += $(PROJECT_DIR)/syn/ttc_arb_vrf.sv
 export VERILOG_DEFINES  = -D TTC_CFG_SMALL -D TTC_ASAP7_MACROS
 export DIE_AREA         = 0 0 260 260
 export CORE_AREA        = 10 10 250 250
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 export MACRO_USE        = 1
 endif
 
@@ -84,7 +81,6 @@ export DESIGN_NAME      = ttc_collect
 export VERILOG_DEFINES  = -D TTC_CFG_SMALL
 export DIE_AREA         = 0 0 200 200
 export CORE_AREA        = 5 5 195 195
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 
 ifeq ($(PNR_RUN),wb)
@@ -92,7 +88,6 @@ export DESIGN_NAME      = ttc_wb
 export VERILOG_DEFINES  = -D TTC_CFG_SMALL
 export DIE_AREA         = 0 0 110 110
 export CORE_AREA        = 5 5 105 105
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
 endif
 
 # Registers, counters and the reset synchronizer at full size
@@ -115,6 +110,14 @@ export DIE_AREA         = 0 0 12 12
 export CORE_AREA        = 2 2 10 10
 endif
 
+# Whole block at small size, for the paths between units
+ifeq ($(PNR_RUN),top_small)
+export DESIGN_NAME      = ttc_top
+export VERILOG_DEFINES  = -D TTC_CFG_SMALL -D TTC_ASAP7_MACROS
+export CORE_UTILIZATION = 40
+export MACRO_USE        = 1
+endif
+
 # ============================================================================
 # Macros
 # ============================================================================
@@ -130,5 +133,7 @@ ifndef DESIGN_NAME
 $(error PNR_RUN $(PNR_RUN) is not a run of this file)
 endif
 
+# The units have wide ports, so pins take every track of the edge layers
+export PLACE_PINS_ARGS        = -min_distance 1 -min_distance_in_tracks
 export PLACE_DENSITY_LB_ADDON = 0.10
 export POST_FINAL_REPORT_TCL  = $(PROJECT_DIR)/syn/signoff_report.tcl
