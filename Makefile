@@ -5,6 +5,7 @@
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
+include tools/netlist.mk
 include formal/formal.mk
 
 BUILD       ?= build
