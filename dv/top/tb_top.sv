@@ -992,8 +992,10 @@ module tb_top;
     end
   endtask
 
-  // Scalar-set work with truthful hints and full masks, to measure the
-  // scalar issue rate with every scalar collector busy
+  // Scalar-set work with truthful hints and full masks. The random rounds
+  // print the scalar issue rate. The scalar part of the peak stream, run by
+  // every warp, must then issue on the scalar slot in every cycle of the
+  // window, with overflow forbidden and allowed.
   task automatic test_scalar_rate();
     ttc_knobs k;
     ttc_mode_t mode;
@@ -1036,7 +1038,7 @@ module tb_top;
       rounds_run++;
     end
 
-    // pass criterion: the peak of the scalar slot on a stream that can reach it
+    // peak of the scalar slot
     mode = parse_mode("hintu,comp");
     peak_round(mode, 0, 120, 0, "scalar-only stream");
     mode.overflow_en = 1;
@@ -1175,6 +1177,13 @@ module tb_top;
     foreach (slot_scalar[c]) begin
       if (slot_scalar[c] > 1) env.model.fail($sformatf("%0d issues on the scalar slot in cycle %0d", slot_scalar[c], c));
     end
+  endfunction
+
+  // The directed programs name registers and warps of the full configuration
+  function automatic bit full_size(string what);
+    if (NumWarps == TtcCfgFull.NumWarps && NumRegs == TtcCfgFull.NumRegs) return 1;
+    env.model.fail($sformatf("%s is written for the full configuration", what));
+    return 0;
   endfunction
 
   // A case counter that stayed at zero fails the test, because the run did
@@ -1323,8 +1332,8 @@ module tb_top;
     return prog;
   endfunction
 
-  // Runs the peak stream and checks every cycle of the window. Returns the
-  // cycles of the window in which each slot issued.
+  // Runs the peak stream and checks that every cycle of the window holds an
+  // issue on each slot that the stream feeds
   task automatic peak_round(input ttc_mode_t mode, input bit with_vector, input int unsigned length,
                             input bit full_vector, input string what);
     ttc_program  progs[NumWarps];
@@ -1336,6 +1345,7 @@ module tb_top;
     int unsigned both;
     int unsigned shown;
     bit          need_vector;
+    if (!full_size("the peak stream")) return;
     steady_knobs();
     env.knobs.barrier_group = 1;
     setup_run(mode);
@@ -1536,6 +1546,7 @@ module tb_top;
     int unsigned hits[2][2];
     int unsigned delayed;
     ttc_mode_t   mode;
+    if (!full_size("test expand_reader")) return;
     modes = '{"hintu,comp", "hint,comp", "hintu"};
     for (int s = 0; s < 2; s++) for (int o = 0; o < 2; o++) hits[s][o] = 0;
     delayed = 0;
@@ -1638,6 +1649,7 @@ module tb_top;
     int unsigned scalar_fp[2];
     int unsigned stalled[2];
     int unsigned overflowed;
+    if (!full_size("test scalar_busy")) return;
     overflow_fp = '{0, 0};
     scalar_fp   = '{0, 0};
     stalled     = '{0, 0};
@@ -1752,6 +1764,7 @@ module tb_top;
     int unsigned in_collector;
     int unsigned in_flight;
     int unsigned releases;
+    if (!full_size("test barrier_scalar")) return;
     in_collector = 0;
     in_flight    = 0;
     releases     = 0;
@@ -1848,6 +1861,7 @@ module tb_top;
     ttc_mode_t   mode;
     int unsigned met;
     int unsigned reads;
+    if (!full_size("test lane_write")) return;
     met   = 0;
     reads = 0;
     for (int r = 0; r < 4; r++) begin
@@ -1908,6 +1922,7 @@ module tb_top;
     longint      deadline;
     bit          fired;
     ttc_mode_t   mode;
+    if (!full_size("test reset_traffic")) return;
     names = '{"reset while an expansion is in flight", "reset with every vector collector in use",
               "reset with a full writeback queue"};
     hits  = '{0, 0, 0};
