@@ -5,6 +5,7 @@
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
+include tools/netlist.mk
 include formal/formal.mk
 
 BUILD       ?= build
@@ -197,7 +198,10 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(run_synth) $(RTL_FULL) ttc_top $(BUILD)/synth TTC_ASAP7_MACROS > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
-	@grep -E 'FLOW-04[012]' $(BUILD)/synth/synth.log
+	@$(synth_summary) $(BUILD)/synth
+
+# Place and route, unit by unit (make -j2 pnr)
+include tools/pnr.mk
 
 clean:
 	rm -rf $(BUILD)
