@@ -664,13 +664,13 @@ and overflow forbidden. Each warp sets up four source registers, one in each
 bank, and waits at a barrier. After it, half of the warps issue vector
 instructions that read the sources, which are not uniform, with their active
 lanes in quads 1 to 3. The other half issue scalar-eligible instructions that
-read one U-tagged source and an immediate. Every instruction writes the next of
-24 destinations and reads no result of the stream. The cycles up to the barrier
-release of the last warp, and 32 cycles after it, are fill and are excluded.
-Each of the next 1,024 cycles must hold one issue on each slot. The scalar-rate
-test (``make test-top-scalar-rate``) requires the same of the scalar slot when
-every warp runs the scalar part of the stream, with overflow forbidden and
-allowed. Quad 0 carries every U read and
+read one U-tagged source, with an immediate as any second operand. Every
+instruction writes the next of 24 destinations and reads no result of the
+stream. The cycles up to the barrier release of the last warp, and 32 cycles
+after it, are fill and are excluded. Each of the next 1,024 cycles must hold one
+issue on each slot. The scalar-rate test (``make test-top-scalar-rate``)
+requires the same of the scalar slot when every warp runs the scalar part of the
+stream, with overflow forbidden and allowed. Quad 0 carries every U read and
 compressed write, so vector instructions with active lanes in quad 0 would need
 all four quad-0 subarrays in every cycle, and such a stream cannot run at the
 peak.
