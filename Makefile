@@ -6,6 +6,7 @@
 include tools/tools.mk
 include dv/mutants/mutants.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 BUILD       ?= build
 SEED        ?= 1
@@ -29,6 +30,7 @@ ci:
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) mutants-ci UNITS="$(CI_UNITS)"
+	$(MAKE) coverage
 
 # ============================================================================
 # Lint

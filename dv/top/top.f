@@ -4,3 +4,4 @@ dv/top/ttc_tb_pkg.sv
 dv/top/ttc_apb_if.sv
 dv/top/ttc_port_checker.sv
 dv/top/tb_top.sv
+dv/top/ttc_tb_cover.sv

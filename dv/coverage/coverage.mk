@@ -1,0 +1,114 @@
+# ============================================================================
+# coverage.mk
+# Line, branch and functional coverage in Verilator
+# ============================================================================
+
+BUILD        ?= build
+PYTHON       ?= python3
+VERILATOR    ?= verilator
+COV_DIR      := $(BUILD)/coverage
+COV_JOBS     ?= 2
+COV_LIMIT    ?= 90
+COV_SEED     ?= 1
+
+# The C++ compile takes far longer than the runs, so it is not optimized.
+# Only the RTL is measured (scope.vlt).
+COV_FLAGS    := -j 1 --binary --timing --assert --coverage-line --coverage-user \
+                -Wno-fatal -Wno-lint -Wno-style -Wno-ZERODLY \
+                --x-assign fast --x-initial fast \
+                -MAKEFLAGS "OPT_FAST=-O0 OPT_SLOW=-O0 OPT_GLOBAL=-O0" \
+                dv/coverage/scope.vlt
+
+# ============================================================================
+# Builds
+# ============================================================================
+
+# cov_build: name, top, file list and further arguments
+COV_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/*/*.sv dv/*/*.f dv/model/*.c) dv/coverage/scope.vlt
+
+define cov_build
+$(COV_DIR)/$(1)/V$(2): $(COV_SOURCES)
+	@mkdir -p $(COV_DIR)/$(1)
+	@echo "coverage build $(1)"
+	@$(VERILATOR) $(COV_FLAGS) --top-module $(2) -f $(3) $(4) -Mdir $(COV_DIR)/$(1) \
+	  > $(COV_DIR)/$(1)/build.log 2>&1 \
+	  || { tail -n 30 $(COV_DIR)/$(1)/build.log; echo "FAIL coverage build $(1)"; exit 1; }
+endef
+
+# Unit testbenches at the full size
+COV_UNITS := frontend:tb_frontend collect:tb_collect arb:tb_arb wb:tb_wb csr:tb_csr spipe:tb_spipe
+cov_unit_name = $(firstword $(subst :, ,$(1)))
+cov_unit_top  = $(lastword $(subst :, ,$(1)))
+
+$(foreach u,$(COV_UNITS),$(eval $(call cov_build,unit-$(call cov_unit_name,$(u)),$(call cov_unit_top,$(u)),dv/$(call cov_unit_name,$(u))/$(call cov_unit_name,$(u)).f,)))
+
+# The register file with the macro model instead of the behavioural RAM
+$(eval $(call cov_build,unit-arb-macros,tb_arb,dv/arb/arb.f,+define+TTC_ASAP7_MACROS))
+
+# One top-level build at the small size runs every top-level test
+$(eval $(call cov_build,top-small,tb_top,dv/top/top.f,+define+TTC_CFG_SMALL dv/model/ttc_fp.c))
+
+# ============================================================================
+# Runs
+# ============================================================================
+
+# The scalar pipelines take fewer vector sets than their own test, which
+# already checks the full set.
+COV_VECTORS    := $(COV_DIR)/spipe_vectors.hex
+COV_SPIPE_PASS := spipe: ([1-9][0-9]*) of \1 vector sets match in mode ftz
+
+$(COV_VECTORS): $(VENV)/.done dv/spipe/gen_vectors.py
+	@mkdir -p $(@D)
+	@$(VENV)/bin/python dv/spipe/gen_vectors.py --count 20000 --seed 1 --out $@ > $@.log
+
+# cov_run: run name, build name, top, plusargs. A run counts only with the
+# testbench's pass line and no error line, as in the simulator's tests.
+define cov_run
+$(COV_DIR)/runs/$(1).dat: $(COV_DIR)/$(2)/V$(3) $(5)
+	@mkdir -p $(COV_DIR)/runs
+	@echo "coverage run $(1)"
+	@rm -f $$@
+	@$(COV_DIR)/$(2)/V$(3) +verilator+seed+$(COV_SEED) +verilator+coverage+file+$$@.tmp $(4) \
+	  > $(COV_DIR)/runs/$(1).log 2>&1 \
+	  || { tail -n 30 $(COV_DIR)/runs/$(1).log; echo "FAIL coverage run $(1)"; exit 1; }
+	@grep -Eq '$$(or $(6),$$(PASS_LINE))' $(COV_DIR)/runs/$(1).log \
+	  || { tail -n 30 $(COV_DIR)/runs/$(1).log; echo "FAIL coverage run $(1): no pass line"; exit 1; }
+	@! grep -Eq '(^ERROR|%Error)' $(COV_DIR)/runs/$(1).log \
+	  || { grep -E '(^ERROR|%Error)' $(COV_DIR)/runs/$(1).log | head; echo "FAIL coverage run $(1)"; exit 1; }
+	@mv $$@.tmp $$@
+COV_DATA += $(COV_DIR)/runs/$(1).dat
+endef
+
+$(eval $(call cov_run,frontend,unit-frontend,tb_frontend,+seed=$(COV_SEED)))
+$(eval $(call cov_run,collect,unit-collect,tb_collect,+seed=$(COV_SEED)))
+$(eval $(call cov_run,arb,unit-arb,tb_arb,+seed=$(COV_SEED)))
+$(eval $(call cov_run,arb-macros,unit-arb-macros,tb_arb,+seed=$(COV_SEED)))
+$(eval $(call cov_run,wb,unit-wb,tb_wb,+seed=$(COV_SEED)))
+$(eval $(call cov_run,csr,unit-csr,tb_csr,+seed=$(COV_SEED)))
+$(eval $(call cov_run,spipe,unit-spipe,tb_spipe,+seed=$(COV_SEED) +vectors=$(COV_VECTORS),$(COV_VECTORS),$(COV_SPIPE_PASS)))
+
+COV_UNIT_DATA := $(COV_DATA)
+COV_DATA      :=
+
+COV_TOP_TESTS ?= apb random errors reset zero_mask mem_order compress readers scalar_rate \
+                 exit_slots launch_release quad0 hazards simd_ports
+$(foreach t,$(COV_TOP_TESTS),$(eval $(call cov_run,top-small-$(t),top-small,tb_top,+test=$(t) +seed=$(COV_SEED))))
+
+COV_TOP_DATA := $(COV_DATA)
+
+# ============================================================================
+# Report
+# ============================================================================
+
+.PHONY: coverage coverage-report
+
+coverage:
+	@mkdir -p $(COV_DIR)
+	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-report
+
+coverage-report: $(COV_UNIT_DATA) $(COV_TOP_DATA)
+	@$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclusions.tsv \
+	  --limit $(COV_LIMIT) --misses $(COV_DIR)/misses.txt \
+	  --set units-full $(COV_UNIT_DATA) \
+	  --set top-small $(COV_TOP_DATA) \
+	  > $(COV_DIR)/report.txt; status=$$?; cat $(COV_DIR)/report.txt; exit $$status
