@@ -21,7 +21,8 @@ logs=$work/logs/asap7/$run/base
 flow() {
   make --no-print-directory -f "$FLOW_HOME/Makefile" \
     DESIGN_CONFIG="$root/syn/config.mk" PNR_RUN="$run" WORK_HOME="$work" \
-    NUM_CORES="$cores" OPENROAD_EXE="$(command -v laypnr)" PNR_TOOL=laypnr "$@"
+    NUM_CORES="$cores" OPENROAD_EXE="$(command -v laypnr)" PNR_TOOL=laypnr \
+    POST_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" "$@"
 }
 
 # A new run starts from empty folders. The last finished netlist stays in
