@@ -13,6 +13,7 @@ copy one folder below it. Only exit 0 of eqcheck passes.
 """
 
 import argparse
+import filecmp
 import json
 import os
 import re
@@ -34,6 +35,9 @@ LIB_NAMES = [
 ]
 MACRO_LIB = "fakeram7_256x32.lib"
 DONT_USE = ["*x1p*_ASAP7*", "*xp*_ASAP7*", "SDF*", "ICG*"]
+
+# Settings that the layout runs add to the flow's synthesis
+PNR_SYNTH_TCL = "tools/pnr_synth.tcl"
 
 # Findings of the reference that make an x of the RTL matter to the proof
 X_KINDS = {"x", "z", "undriven", "full_case", "parallel_case", "latch", "stop"}
@@ -106,6 +110,99 @@ def copy_netlist(options, inputs):
         shutil.copytree(options.hints, os.path.join(inputs, "st"))
 
 
+def flow_shell(vars_file, work, inputs, options, command):
+    """Run a command of gatesyn's flow mode with the variables of a routed run."""
+    settings = [
+        "set +u",
+        f"source '{vars_file}'",
+        f"export RESULTS_DIR='{work}/flow' REPORTS_DIR='{work}/flow'",
+        f"export NUM_CORES={options.threads} PNR_TOOL=laypnr",
+    ]
+    if os.path.isfile(options.pnr_synth_tcl):
+        settings.append(f"export SYNTH_GATESYN_TCL='{os.path.abspath(options.pnr_synth_tcl)}'")
+    return ["bash", "-c", "; ".join(settings + [command])]
+
+
+def read_vars(vars_file):
+    values = {}
+    pattern = re.compile(r'^export (\w+)="(.*)"$')
+    with open(vars_file) as handle:
+        for line in handle:
+            match = pattern.match(line.rstrip("\n"))
+            if match:
+                values[match.group(1)] = match.group(2)
+    return values
+
+
+def routed_run(options, inputs, work):
+    """Netlist, stage hints and reference of one routed run.
+
+    The synthesis of the run is repeated with the same variables and a stage
+    folder. gatesyn gives the same netlist for the same inputs, so the stages
+    guide the proof of the routed netlist; the repeat is compared with the
+    run's own synthesis and the result is reported.
+    """
+    run_dir = os.path.join(options.pnr_dir, options.pnr_run)
+    vars_file = os.path.join(run_dir, "objects", "asap7", options.pnr_run, "base", "vars.sh")
+    if not os.path.isfile(vars_file):
+        return None, f"no variables of the run ({vars_file})"
+    values = read_vars(vars_file)
+    top = values.get("DESIGN_NAME")
+    if not top:
+        return None, "DESIGN_NAME missing from the run's variables"
+    options.top = top
+    netlist = os.path.join(run_dir, "final", f"{top}.v")
+    original = os.path.join(run_dir, "results", "asap7", options.pnr_run, "base", "1_2_yosys.v")
+    if os.path.isfile(netlist):
+        options.kind = "routed"
+    elif options.allow_synth and os.path.isfile(original):
+        netlist = original
+        options.kind = "synthesized, not routed"
+    else:
+        return None, f"no routed netlist ({netlist})"
+    shutil.copyfile(netlist, os.path.join(inputs, "net.v"))
+    os.makedirs(os.path.join(work, "flow"), exist_ok=True)
+
+    stages = os.path.join(inputs, "st")
+    command = flow_shell(vars_file, work, inputs, options,
+                         f"export SYNTH_GATESYN_STAGES='{stages}'; "
+                         f"gatesyn --orfs -o '{work}/flow/synth.v'")
+    code = run(command, os.path.join(work, "synth.log"))
+    if code != 0:
+        return None, f"repeat of the run's synthesis failed (exit {code})"
+    same = os.path.isfile(original) and filecmp.cmp(original, f"{work}/flow/synth.v", shallow=False)
+    options.hint_note = "hints of an identical synthesis" if same else \
+        "hints of a synthesis that differs from the run's"
+
+    command = flow_shell(vars_file, work, inputs, options,
+                         f"gatesyn --orfs -ref '{inputs}/ref.v'")
+    code = run(command, os.path.join(work, "ref.log"))
+    if code != 0 or not os.path.isfile(os.path.join(inputs, "ref.v")):
+        return None, f"reference of the run failed (exit {code})"
+    findings = []
+    found = os.path.join(inputs, "ref.v.found")
+    if os.path.isfile(found):
+        shutil.move(found, os.path.join(work, "findings.txt"))
+        findings = read_findings(os.path.join(work, "findings.txt"))
+    for name in ("WC_LIB_FILES", "LIB_FILES"):
+        if values.get(name):
+            flow_home = os.environ.get("FLOW_HOME", "")
+            options.run_libs = [path.replace("${FLOW_HOME}", flow_home)
+                                for path in values[name].split()]
+            break
+    return findings, ""
+
+
+def read_findings(path):
+    findings = []
+    with open(path) as handle:
+        for line in handle:
+            words = line.split()
+            if words and words[0] in X_KINDS:
+                findings.append(line.strip())
+    return findings
+
+
 def reference(options, libs, inputs, work):
     command = ["gatesyn", "ref", "--top", options.top] + lib_args(libs)
     command += ["-o", os.path.join(inputs, "ref.v"),
@@ -114,13 +211,7 @@ def reference(options, libs, inputs, work):
     code = run(command, os.path.join(work, "ref.log"))
     if code != 0 or not os.path.isfile(os.path.join(inputs, "ref.v")):
         sys.exit(f"equiv {options.name}: reference failed (exit {code}), see {work}/ref.log")
-    findings = []
-    with open(os.path.join(work, "findings.txt")) as handle:
-        for line in handle:
-            words = line.split()
-            if words and words[0] in X_KINDS:
-                findings.append(line.strip())
-    return findings
+    return read_findings(os.path.join(work, "findings.txt"))
 
 
 def quote(values):
@@ -205,9 +296,15 @@ def count_cells(path):
 def main():
     parser = argparse.ArgumentParser(description=__doc__.splitlines()[0])
     parser.add_argument("--name", required=True)
-    parser.add_argument("--top", required=True)
+    parser.add_argument("--top")
     parser.add_argument("--netlist-top", help="top module of the netlist, if named otherwise")
-    parser.add_argument("--filelist", required=True)
+    parser.add_argument("--filelist")
+    parser.add_argument("--pnr-run", help="prove the routed netlist of this layout run")
+    parser.add_argument("--pnr-dir", help="folder of the layout runs")
+    parser.add_argument("--pnr-synth-tcl", default=PNR_SYNTH_TCL,
+                        help="settings that the layout runs add to the flow's synthesis")
+    parser.add_argument("--allow-synth", action="store_true",
+                        help="prove the run's synthesized netlist where it was not routed")
     parser.add_argument("--define", action="append", default=[])
     parser.add_argument("--param", action="append", default=[], help="NAME=VALUE of the top")
     parser.add_argument("--blackbox", action="append", default=[])
@@ -225,6 +322,10 @@ def main():
     options = parser.parse_args()
     if not options.clock:
         options.clock = ["clk_i"]
+    if not options.pnr_run and not (options.top and options.filelist):
+        parser.error("give --top and --filelist, or --pnr-run and --pnr-dir")
+    options.hint_note = ""
+    options.run_libs = None
 
     libs = libraries()
     work = os.path.realpath(options.work)
@@ -234,11 +335,21 @@ def main():
     os.makedirs(inputs)
 
     start = time.monotonic()
-    if options.netlist:
+    if options.pnr_run:
+        findings, problem = routed_run(options, inputs, work)
+        if findings is None:
+            print(f"equiv {options.name}: FAILED, {problem}")
+            with open(options.results, "a") as handle:
+                handle.write("\t".join([options.name, options.kind, options.top or "?", "0",
+                                        "FAILED (not run)", "not run", "0", problem]) + "\n")
+            return 1
+        libs = options.run_libs or libs
+    elif options.netlist:
         copy_netlist(options, inputs)
+        findings = reference(options, libs, inputs, work)
     else:
         synthesize(options, libs, inputs, work)
-    findings = reference(options, libs, inputs, work)
+        findings = reference(options, libs, inputs, work)
     write_job(options, libs, inputs, work)
     code, verdict, why, counts, wall = prove(options, work)
     cells = count_cells(os.path.join(inputs, "net.v"))
@@ -252,8 +363,10 @@ def main():
         print(f"  {why}")
         print(f"  see {work}/run.log and {work}/eqcheck.log")
 
+    if options.hint_note:
+        print(f"  {options.hint_note}")
     row = [options.name, options.kind, options.top, str(cells), result, verdict,
-           f"{wall:.0f}", why.replace("\t", " ")]
+           f"{wall:.0f}", (why or options.hint_note).replace("\t", " ")]
     with open(options.results, "a") as handle:
         handle.write("\t".join(row) + "\n")
     return 0 if code == 0 else 1

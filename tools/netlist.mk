@@ -8,7 +8,7 @@
 
 NETLIST_BUILD   = $(BUILD)/netlist
 EQUIV_BUILD     = $(NETLIST_BUILD)/equiv
-EQUIV_RESULTS   = $(EQUIV_BUILD)/results.tsv
+EQUIV_RESULTS  ?= $(EQUIV_BUILD)/results.tsv
 EQUIV_BUDGET   ?= 1800
 EQUIV_THREADS  ?= 2
 EQUIV_JOBS     ?= 2
@@ -21,13 +21,29 @@ EQUIV_RUN       = $(PYTHON) tools/equiv.py --results $(EQUIV_RESULTS) \
 # Equivalence
 # ============================================================================
 
-# Full size, unit by unit, with the register file on its macros. Each unit
-# is synthesized on its own with the stage hints, then proved.
-EQUIV_UNITS := ibuf warp_sched scoreboard collect bank_arb vrf spipe wb csr counters rst_sync
+# equiv proves the routed netlist of every layout run of syn/config.mk. The
+# synthesis of each run is repeated with a stage folder for the hints, and
+# the reference is written from the same variables, so it reads the same
+# sources, defines and top. A run without a routed netlist fails, unless
+# EQUIV_ALLOW_SYNTH=1, which proves the run's synthesized netlist instead
+# and says so in the table.
+PNR_DIR           ?= $(BUILD)/pnr
+PNR_SYNTH_TCL     ?= tools/pnr_synth.tcl
+EQUIV_ALLOW_SYNTH ?=
+EQUIV_RUNS        := $(shell sed -n 's/^ifeq (\$$(PNR_RUN),\(.*\))$$/\1/p' syn/config.mk 2>/dev/null)
+EQUIV_ROUTED      := $(addprefix equiv-run-,$(EQUIV_RUNS))
 
-# The small configuration is proved whole, which also covers the glue of
-# the top level.
-EQUIV_CASES := $(addprefix equiv-full-,$(subst _,-,$(EQUIV_UNITS))) equiv-small-top
+$(EQUIV_ROUTED): equiv-run-%:
+	@mkdir -p $(EQUIV_BUILD)
+	$(EQUIV_RUN) --name run-$* --kind routed --pnr-run $* --pnr-dir $(PNR_DIR) \
+	  --pnr-synth-tcl $(PNR_SYNTH_TCL) \
+	  $(if $(EQUIV_ALLOW_SYNTH),--allow-synth) --work $(EQUIV_BUILD)/run-$*
+
+# equiv-synth proves netlists synthesized here: every unit at full size with
+# the register file on its macros, and the small configuration whole, which
+# also covers the glue of the top level.
+EQUIV_UNITS := ibuf warp_sched scoreboard collect bank_arb vrf spipe wb csr counters rst_sync
+EQUIV_SYNTH := $(addprefix equiv-full-,$(subst _,-,$(EQUIV_UNITS))) equiv-small-top
 
 define equiv_unit_rule
 equiv-full-$(subst _,-,$(1)):
@@ -45,21 +61,29 @@ equiv-small-top:
 	$(EQUIV_RUN) --name small-top --top ttc_top --filelist rtl/ttc_small.f \
 	  --job-line 'control_rule: off' --work $(EQUIV_BUILD)/small-top
 
-.PHONY: $(EQUIV_CASES)
+.PHONY: equiv-synth $(EQUIV_ROUTED) $(EQUIV_SYNTH)
 
-# Every case runs, then the table decides. A case without a row of its own
-# counts as failed.
-equiv:
+# equiv_all: cases, table. Every case runs, then the table decides. A case without
+# a row of its own counts as failed.
+define equiv_all
 	@mkdir -p $(EQUIV_BUILD)
-	@rm -f $(EQUIV_RESULTS)
-	-@$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) $(EQUIV_CASES)
+	@rm -f $(2)
+	@test -n "$(1)" || { echo "FAIL equiv: no cases (is syn/config.mk there?)"; exit 1; }
+	-@$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) EQUIV_RESULTS=$(2) $(1)
 	@echo "equivalence results:"
-	@column -t -s "$$(printf '\t')" $(EQUIV_RESULTS) 2>/dev/null | cut -c1-160 || true
-	@test "$$(cut -f1 $(EQUIV_RESULTS) | sort -u | wc -l)" = "$(words $(EQUIV_CASES))" \
-	  || { echo "FAIL equiv: $(words $(EQUIV_CASES)) cases, $$(wc -l < $(EQUIV_RESULTS)) results"; exit 1; }
-	@! cut -f5 $(EQUIV_RESULTS) | grep -qv '^proved$$' \
+	@cut -f1-7 $(2) | column -t -s "$$(printf '\t')"
+	@test "$$(cut -f1 $(2) | sort -u | wc -l)" = "$(words $(1))" \
+	  || { echo "FAIL equiv: $(words $(1)) cases, $$(wc -l < $(2)) results"; exit 1; }
+	@! cut -f5 $(2) | grep -qv '^proved$$' \
 	  || { echo "FAIL equiv: not every netlist was proved"; exit 1; }
-	@echo "PASS equiv: $(words $(EQUIV_CASES)) netlists proved"
+	@echo "PASS equiv: $(words $(1)) netlists proved, $$(cut -f2 $(2) | grep -c '^routed$$') of them routed"
+endef
+
+equiv:
+	$(call equiv_all,$(EQUIV_ROUTED),$(EQUIV_BUILD)/routed.tsv)
+
+equiv-synth:
+	$(call equiv_all,$(EQUIV_SYNTH),$(EQUIV_BUILD)/synth.tsv)
 
 # ============================================================================
 # Gate-level simulation
