@@ -23,7 +23,7 @@ ID     Failing case                                       Severity  Fix         
 =====  =================================================  ========  ==========================================  ==========================================
 DR-01  Two SIMD collectors ready and both SIMD ports      Serious   A SIMD collector is bound to one port when  test-top-simd-ports, test-collect-full
        ready: both ports pick the oldest, and one                   its valid first rises. Port 0 takes the     and -small (both ports ready, each one
-       instruction is dispatched twice. With port 0                 oldest unbound collector and port 1 the     stalled), formal-dispatch (bounded)
+       instruction is dispatched twice. With port 0                 oldest unbound collector and port 1 the     stalled), formal-dispatch (proved)
        stalled, port 1 takes it and port 0 has to drop              oldest one left. Valid never depends on
        valid                                                        ready
 DR-02  ADD r5,r1,r2 with an all-zero mask marks r5        Serious   Zero-mask and control instructions mark     test-top-zero-mask, test-frontend-full
