@@ -657,22 +657,21 @@ issue.
 
 Dispatch is bounded in turn. While every dispatch port is ready, and the
 writeback unit returns a scalar pipeline credit at the latest in the 46th
-consecutive cycle in which that pipeline has none, every instruction is
-dispatched at most 238 cycles after its issue, and a vector instruction at most
-72 cycles after it. Every source read is captured by cycle 50 (the request in
-cycle 1, at most 48 refused cycles, the grant and the capture). A vector
-collector then waits at most 18 cycles for its release, because every cycle of
-waiting lowers a count that starts at no more than 18 (two for each of the
-other 7 vector collectors ahead of it in the release round robin, and one for
-each of the 4 scalar collectors that still owe a release, which go first), and
-it is ready one cycle later. The SIMD ports take the two oldest ready
-collectors each cycle, so at most 3 more cycles pass, and the SFU
+consecutive cycle in which that pipeline has none, every instruction that does
+not retire at issue is dispatched at most 238 cycles after its issue, and a
+vector instruction at most 72 cycles after it. Every source read is captured by
+cycle 50 (the request in cycle 1, at most 48 refused cycles, the grant and the
+capture). A vector collector then waits at most 18 cycles for its release,
+because every cycle of waiting lowers a count that starts at no more than 18
+(two for each of the other 7 vector collectors ahead of it in the release round
+robin, and one for each of the 4 scalar collectors that still owe a release,
+which go first), and it is ready one cycle later. The SIMD ports take the two
+oldest ready collectors each cycle, so at most 3 more cycles pass, and the SFU
 and LSU ports take at most 2 older collectors of the 3 that each may hold. A
 scalar collector may go to a pipeline from cycle 50 and goes within 47 cycles
 (the credit delay plus one) for each of the 3 older scalar collectors and for
-itself, so by cycle 237, and its request reaches the pipeline in the next
-cycle. The bound is proved at the small configuration by
-``make formal-dispatch``.
+itself, so by cycle 237, and its request reaches the pipeline in the next cycle.
+The bound is proved at the small configuration by ``make formal-dispatch``.
 
 The peak issue rate is one vector and one scalar instruction in every cycle. It
 is reached on a stream of independent instructions from many warps, with the
