@@ -106,4 +106,34 @@ module ttc_fifo #(
 `endif
 // verilog_format: on
 
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Simulation and the proofs both read these, so each is one clocked
+  // expression.
+  // verilog_format: off
+`ifndef SYNTHESIS
+`define TTC_INVARIANTS
+`endif
+`ifdef FORMAL
+`define TTC_INVARIANTS
+`endif
+`ifdef TTC_INVARIANTS
+  // The write pointer leads the read pointer by the count
+  logic [PtrWidth:0] write_lead;
+
+  always_comb begin
+    write_lead = {1'b0, read_ptr_q} + (PtrWidth + 1)'(count_q);
+    if (write_lead >= (PtrWidth + 1)'(Depth)) begin
+      write_lead = write_lead - (PtrWidth + 1)'(Depth);
+    end
+  end
+
+  a_count_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    count_q <= FullCount && write_ptr_q == write_lead[PtrWidth-1:0]);
+`undef TTC_INVARIANTS
+`endif
+  // verilog_format: on
+
 endmodule

@@ -319,4 +319,59 @@ module ttc_wb
 `endif
 // verilog_format: on
 
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Simulation and the proofs both read these, so each is one clocked
+  // expression.
+  // verilog_format: off
+`ifndef SYNTHESIS
+`define TTC_INVARIANTS
+`endif
+`ifdef FORMAL
+`define TTC_INVARIANTS
+`endif
+`ifdef TTC_INVARIANTS
+  // Only an expansion merges, and an expansion result is never uniform
+  for (genvar s = 0; s < NumSpipes; s++) begin : g_invariant_spipe
+    a_merged_partial : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !g_spipe[s].merged_q || !g_lane[NumWbPorts+s].u_lane.uniform_q);
+  end
+
+  // A port's write lane holds the oldest slot of its queue, with the tag of
+  // that slot
+  for (genvar p = 0; p < NumWbPorts; p++) begin : g_invariant_port
+    logic lane_active;
+    logic lane_exp;
+    logic held;
+    logic tag_match;
+
+    assign lane_active = wreq_valid_o[p] || merge[p];
+    assign lane_exp    = (wreq_valid_o[p] && wreq_o[p].exp_read) || merge[p];
+    assign held        = g_port[p].u_queue.used_q != g_port[p].u_queue.waiting_q;
+
+    always_comb begin
+      tag_match = 1'b0;
+      for (int unsigned s = 0; s <= Cfg.WbQueueDepth; s++) begin
+        if (int'(g_port[p].u_queue.oldest_ptr_q) == s) begin
+          tag_match = g_lane[p].u_lane.warp_q == g_port[p].u_queue.tag_q[s].warp
+                   && g_lane[p].u_lane.dst_q == g_port[p].u_queue.tag_q[s].dst
+                   && (!g_lane[p].u_lane.uniform_q || g_port[p].u_queue.tag_q[s].equal)
+                   && (!lane_exp
+                       || g_lane[p].u_lane.lane_we_q == g_port[p].u_queue.tag_q[s].mask);
+        end
+      end
+    end
+
+    a_lane_holds_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      lane_active == held);
+
+    a_lane_tag : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !lane_active || tag_match);
+  end
+`undef TTC_INVARIANTS
+`endif
+  // verilog_format: on
+
 endmodule

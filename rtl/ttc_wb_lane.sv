@@ -276,4 +276,37 @@ module ttc_wb_lane
 `endif
 // verilog_format: on
 
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Simulation and the proofs both read these, so each is one clocked
+  // expression.
+  // verilog_format: off
+`ifndef SYNTHESIS
+`define TTC_INVARIANTS
+`endif
+`ifdef FORMAL
+`define TTC_INVARIANTS
+`endif
+`ifdef TTC_INVARIANTS
+  a_exp_partial : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(state_q == LANE_EXP_READ || state_q == LANE_EXP_MERGE)
+    || (!uniform_q && lane_we_q != AllLanes));
+
+  a_exp_read_quads : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q != LANE_EXP_READ || quads_q == QuadZero);
+
+  a_exp_merge_quads : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q != LANE_EXP_MERGE || quads_q == '0);
+
+  a_uniform_full : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(state_q == LANE_WRITE && uniform_q) || lane_we_q == AllLanes);
+
+  a_home : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bank_q == reg_bank(warp_q, dst_q) && row_q == reg_row(warp_q, dst_q));
+`undef TTC_INVARIANTS
+`endif
+  // verilog_format: on
+
 endmodule

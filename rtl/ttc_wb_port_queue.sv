@@ -206,4 +206,52 @@ module ttc_wb_port_queue
 `endif
 // verilog_format: on
 
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Simulation and the proofs both read these, so each is one clocked
+  // expression.
+  // verilog_format: off
+`ifndef SYNTHESIS
+`define TTC_INVARIANTS
+`endif
+`ifdef FORMAL
+`define TTC_INVARIANTS
+`endif
+`ifdef TTC_INVARIANTS
+  // Slots held, counted from the oldest
+  count_t [Slots-1:0] slot_offset;
+
+  for (genvar s = 0; s < Slots; s++) begin : g_offset
+    assign slot_offset[s] = (ptr_t'(s) >= oldest_ptr_q) ? count_t'(ptr_t'(s) - oldest_ptr_q)
+                                                        : count_t'(s) + SlotCount
+                                                          - count_t'(oldest_ptr_q);
+  end
+
+  a_counts : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    waiting_q <= used_q && used_q - waiting_q <= count_t'(1) && count_t'(oldest_ptr_q) < SlotCount);
+
+  a_pointers : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    head_ptr_q == ptr_add(oldest_ptr_q, 2'(used_q - waiting_q))
+    && write_ptr_q == ptr_add(oldest_ptr_q, 2'(used_q)));
+
+  // A held result marked equal has a full mask and one value in every lane
+  for (genvar s = 0; s < Slots; s++) begin : g_invariant_slot
+    logic lanes_equal;
+
+    always_comb begin
+      lanes_equal = 1'b1;
+      for (int unsigned l = 1; l < NumLanes; l++) begin
+        lanes_equal = lanes_equal && data_q[s][l] == data_q[s][0];
+      end
+    end
+
+    a_equal_slot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(slot_offset[s] < used_q && tag_q[s].equal) || ((&tag_q[s].mask) && lanes_equal));
+  end
+`undef TTC_INVARIANTS
+`endif
+  // verilog_format: on
+
 endmodule
