@@ -23,11 +23,13 @@ COV_FLAGS    := -j 1 --binary --timing --assert --coverage-line --coverage-user 
 # Builds
 # ============================================================================
 
-# cov_build: name, top, file list and further arguments
-COV_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/*/*.sv dv/*/*.f dv/model/*.c) dv/coverage/scope.vlt
+# cov_build: name, top, file list and further arguments. A build depends on
+# the RTL, the folder of its file list and the models.
+COV_SOURCES := $(wildcard rtl/*.sv rtl/*.f dv/models/*.sv) dv/coverage/scope.vlt
 
 define cov_build
-$(COV_DIR)/$(1)/V$(2): $(COV_SOURCES)
+$(COV_DIR)/$(1)/V$(2): $(COV_SOURCES) $(wildcard $(dir $(3))*.sv $(dir $(3))*.f) \
+  $(if $(findstring dv/top,$(3)),$(wildcard dv/model/*.sv dv/model/*.c))
 	@mkdir -p $(COV_DIR)/$(1)
 	@echo "coverage build $(1)"
 	@$(VERILATOR) $(COV_FLAGS) --top-module $(2) -f $(3) $(4) -Mdir $(COV_DIR)/$(1) \
@@ -90,17 +92,30 @@ $(eval $(call cov_run,spipe,unit-spipe,tb_spipe,+seed=$(COV_SEED) +vectors=$(COV
 COV_UNIT_DATA := $(COV_DATA)
 COV_DATA      :=
 
-COV_TOP_TESTS ?= apb random errors reset zero_mask mem_order compress readers scalar_rate \
+# Every top-level test that runs at the small size. The rate tests need the
+# warps of the full size.
+COV_TOP_TESTS ?= apb random errors reset zero_mask mem_order compress readers \
                  exit_slots launch_release quad0 hazards simd_ports
 $(foreach t,$(COV_TOP_TESTS),$(eval $(call cov_run,top-small-$(t),top-small,tb_top,+test=$(t) +seed=$(COV_SEED))))
 
 COV_TOP_DATA := $(COV_DATA)
+COV_DATA     :=
+
+# The corner-case and peak-rate tests need the full size. Its build and runs
+# take far longer than the rest, so they run outside CI.
+$(eval $(call cov_build,top-full,tb_top,dv/top/top.f,dv/model/ttc_fp.c))
+
+COV_FULL_TESTS ?= peak_rate expand_reader scalar_busy barrier_scalar lane_write reset_traffic \
+                  scalar_rate
+$(foreach t,$(COV_FULL_TESTS),$(eval $(call cov_run,top-full-$(t),top-full,tb_top,+test=$(t) +seed=$(COV_SEED))))
+
+COV_FULL_DATA := $(COV_DATA)
 
 # ============================================================================
 # Report
 # ============================================================================
 
-.PHONY: coverage coverage-report
+.PHONY: coverage coverage-report coverage-top-full
 
 coverage:
 	@mkdir -p $(COV_DIR)
@@ -112,3 +127,9 @@ coverage-report: $(COV_UNIT_DATA) $(COV_TOP_DATA)
 	  --set units-full $(COV_UNIT_DATA) \
 	  --set top-small $(COV_TOP_DATA) \
 	  > $(COV_DIR)/report.txt; status=$$?; cat $(COV_DIR)/report.txt; exit $$status
+
+coverage-top-full: $(COV_FULL_DATA)
+	@$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclusions.tsv \
+	  --limit 0 --misses $(COV_DIR)/misses_full.txt \
+	  --set top-full $(COV_FULL_DATA) \
+	  > $(COV_DIR)/report_full.txt; status=$$?; cat $(COV_DIR)/report_full.txt; exit $$status
