@@ -5,11 +5,12 @@
 # ============================================================================
 """Prove one netlist equal to its RTL with eqcheck.
 
-Without --netlist the RTL is first synthesized by gatesyn with --stages, so
-that the proof has the stage hints of the same run. With --netlist (a routed
-netlist) the file is copied in, with the stages of its synthesis if given.
-eqcheck refuses links and inputs in its working folder, so every input is a
-copy one folder below it. Only exit 0 of eqcheck passes.
+With --pnr-run the routed netlist of a layout run is proved against a
+reference written from the run's own flow variables. Without --netlist the
+RTL is synthesized here with --stages, so that the proof has the stage hints
+of the same run, and with --netlist the given file is proved. eqcheck
+refuses links and inputs in its working folder, so every input is a copy one
+folder below it. Only exit 0 of eqcheck passes.
 """
 
 import argparse
