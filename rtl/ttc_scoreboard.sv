@@ -339,10 +339,6 @@ module ttc_scoreboard
   a_count_no_wrap :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !count_wrap);
 
-  a_records_apart :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    &rec_valid_q |-> rec_q[0].warp != rec_q[1].warp);
-
   a_issues_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     vec_issue_valid_i && sca_issue_valid_i |-> vec_issue_i.warp != sca_issue_i.warp);
@@ -350,12 +346,6 @@ module ttc_scoreboard
   a_clear_idle_warp :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear_valid_i |-> !warp_pending_o[clear_warp_i]);
-
-  for (genvar k = 0; k < NumIssue; k++) begin : g_assert_issue
-    a_record_no_waw :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rec_valid_q[k] && rec_q[k].dst_valid |-> !write_q[rec_q[k].warp][rec_q[k].dst]);
-  end
 
   for (genvar i = 0; i < NumWrSources; i++) begin : g_assert_wdone
     a_wdone_pending :
@@ -370,6 +360,33 @@ module ttc_scoreboard
     end
   end
   // verilator lint_on SYNCASYNCNET
+`endif
+
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Simulation and the proofs both read these, so each is one clocked
+  // expression.
+`ifndef SYNTHESIS
+`define TTC_INVARIANTS
+`endif
+`ifdef FORMAL
+`define TTC_INVARIANTS
+`endif
+`ifdef TTC_INVARIANTS
+  // verilator lint_off SYNCASYNCNET
+  a_records_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(&rec_valid_q) || rec_q[0].warp != rec_q[1].warp);
+
+  for (genvar k = 0; k < NumIssue; k++) begin : g_invariant_issue
+    a_record_no_waw :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(rec_valid_q[k] && rec_q[k].dst_valid) || !write_q[rec_q[k].warp][rec_q[k].dst]);
+  end
+  // verilator lint_on SYNCASYNCNET
+`undef TTC_INVARIANTS
 `endif
 // verilog_format: on
 

@@ -399,8 +399,6 @@ module ttc_warp_sched
     a_pick_live :
     assert property (@(posedge clk_i) disable iff (!rst_ni) (pick[k] & ~head_live) == '0);
 
-    a_greedy_onehot :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(greedy_q[k]));
   end
 
   a_cand_disjoint :
@@ -432,6 +430,29 @@ module ttc_warp_sched
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     warp_clear_valid_o |-> state_q[warp_clear_o] == WARP_FREE);
   // verilator lint_on SYNCASYNCNET
+`endif
+
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Simulation and the proofs both read these, so each is one clocked
+  // expression.
+`ifndef SYNTHESIS
+`define TTC_INVARIANTS
+`endif
+`ifdef FORMAL
+`define TTC_INVARIANTS
+`endif
+`ifdef TTC_INVARIANTS
+  // verilator lint_off SYNCASYNCNET
+  for (genvar k = 0; k < NumSlots; k++) begin : g_invariant_slot
+    a_greedy_onehot :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (greedy_q[k] & (greedy_q[k] - 1'b1)) == '0);
+  end
+  // verilator lint_on SYNCASYNCNET
+`undef TTC_INVARIANTS
 `endif
 // verilog_format: on
 
