@@ -1,45 +1,33 @@
-# Bounded proofs from reset. Each task checks one group of properties. The
-# depth counts steps from 0, so a depth of 13 checks steps 0 to 12. The cover
-# task shows what the depths reach: a write after a read of one register at
-# step 10 and a read after a write at step 12.
+# The order properties and the invariants between units are proved by
+# k-induction. A clocked assertion checks the values of the step before, so
+# a depth of 2 is a one-step induction. The cover task shows that the
+# properties are not vacuous, and the bounded task runs the planted faults.
 
 [tasks]
-raw
-war
-waw
-own
+prove
 cover
+bmc
 
 [options]
-raw: mode bmc
-raw: depth 13
-war: mode bmc
-war: depth 12
-waw: mode bmc
-waw: depth 14
-own: mode bmc
-own: depth 12
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 13
+bmc: mode bmc
+bmc: depth 12
 
 [engines]
-raw: smtbmc --nopresat boolector
-war: smtbmc --nopresat boolector
-waw: smtbmc --nopresat boolector
-own: smtbmc --nopresat boolector
+prove: smtbmc bitwuzla
 cover: smtbmc boolector
+bmc: smtbmc yices
 
 [script]
 !grep -v '/ttc_spipe\.sv$' rtl/ttc_full.f > rtl_proof.f
-read_slang -D TTC_CFG_SMALL -D FORMAL --top ttc_hazard_formal -f rtl_proof.f common/ttc_formal_pkg.sv common/ttc_spipe_free.sv common/ttc_formal_env.sv common/ttc_grant_rules.sv common/ttc_formal_bench.sv common/ttc_hazard_check.sv ttc_hazard_formal.sv
+read_slang -D TTC_CFG_SMALL -D FORMAL --top ttc_hazard_formal -f rtl_proof.f common/ttc_formal_pkg.sv common/ttc_spipe_free.sv common/ttc_formal_env.sv common/ttc_grant_rules.sv common/ttc_formal_bench.sv common/ttc_hazard_check.sv common/ttc_hazard_links.sv ttc_hazard_formal.sv
 cutpoint w:u_bench.dut.rst_n
 cutpoint w:u_bench.dut.rgnt w:u_bench.dut.wgnt w:u_bench.dut.sub_cmd w:u_bench.dut.act_ev
 prep -top ttc_hazard_formal
 setundef -undriven -anyseq
-raw: chformal -remove -assert c:*p_war* c:*p_waw* c:*p_write_owned*
-war: chformal -remove -assert c:*p_raw* c:*p_read_kept* c:*p_waw* c:*p_write_owned* c:*p_one_issue*
-waw: chformal -remove -assert c:*p_raw* c:*p_read_kept* c:*p_war* c:*p_write_owned* c:*p_one_issue*
-own: chformal -remove -assert c:*p_raw* c:*p_read_kept* c:*p_war* c:*p_waw* c:*p_one_issue*
 memory_map
 opt_clean
 bmuxmap

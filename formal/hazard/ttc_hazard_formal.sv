@@ -92,6 +92,85 @@ module ttc_hazard_formal
   );
 
   // ==========================================================================
+  // Invariants between units
+  // ==========================================================================
+
+  bind ttc_top ttc_hazard_links #(
+    .AllRegisters (1'b0)
+  ) u_links (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_n),
+    .track_warp_i (ttc_hazard_formal.track_warp_q),
+    .track_reg_i  (ttc_hazard_formal.track_reg_q),
+    .writer_i     (ttc_hazard_formal.u_check.writer_q),
+    .warp_i       (ttc_hazard_formal.u_check.warp_q),
+    .src_i        (ttc_hazard_formal.u_check.src_q),
+    .read_i       (ttc_hazard_formal.u_check.read_q),
+    .blocked_i    (ttc_hazard_formal.u_check.blocked_q),
+    .older_i      (ttc_hazard_formal.u_check.older_q)
+  );
+
+  // The links count tokens in the execution units and scalar pipelines from
+  // the ports. Here the counts meet the state of the neighbour models.
+  localparam int unsigned SpipeLatency = 4;
+
+  typedef logic [3:0] tally_t;
+
+  typedef struct packed {
+    warp_t      warp;
+    reg_t       dst;
+    lane_mask_t mask;
+  } stage_tag_t;
+
+  logic       [NumSpipes-1:0][SpipeLatency-1:0] stage_valid;
+  stage_tag_t [NumSpipes-1:0][SpipeLatency-1:0] stage_tag;
+  tally_t                                       spipe_tracked;
+  tally_t     [NumSpipes-1:0]                   spipe_busy;
+  logic                                         spipe_mask_ok;
+
+  for (genvar p = 0; p < NumSpipes; p++) begin : g_stage
+    assign stage_valid[p] = u_bench.dut.g_spipe[p].u_spipe.valid_q;
+    assign stage_tag[p]   = u_bench.dut.g_spipe[p].u_spipe.tag_q;
+  end
+
+  always_comb begin
+    spipe_tracked = '0;
+    spipe_busy    = '0;
+    spipe_mask_ok = 1'b1;
+    for (int unsigned p = 0; p < NumSpipes; p++) begin
+      for (int unsigned k = 0; k < SpipeLatency; k++) begin
+        if (stage_valid[p][k]) begin
+          spipe_busy[p] = spipe_busy[p] + tally_t'(1);
+          if (stage_tag[p][k].warp == track_warp_q && stage_tag[p][k].dst == track_reg_q) begin
+            spipe_tracked = spipe_tracked + tally_t'(1);
+            spipe_mask_ok = spipe_mask_ok && stage_tag[p][k].mask != '0;
+          end
+        end
+      end
+    end
+  end
+
+  h_exec_owed : assert property (@(posedge clk_i) disable iff (!u_bench.dut.rst_n)
+    u_bench.dut.u_links.exec_q[track_warp_q][track_reg_q]
+      == u_bench.u_env.g_results.owed_q[track_warp_q][track_reg_q]);
+
+  h_no_stray : assert property (@(posedge clk_i) disable iff (!u_bench.dut.rst_n)
+    u_bench.dut.u_links.stray_q[track_warp_q][track_reg_q] == '0);
+
+  h_exec_mask : assert property (@(posedge clk_i) disable iff (!u_bench.dut.rst_n)
+    u_bench.u_env.g_results.owed_q[track_warp_q][track_reg_q] == '0
+      || u_bench.u_env.g_results.owed_mask_q[track_warp_q][track_reg_q] != '0);
+
+  h_spipe_tracked : assert property (@(posedge clk_i) disable iff (!u_bench.dut.rst_n)
+    tally_t'(u_bench.dut.u_links.spipe_q[track_warp_q][track_reg_q]) == spipe_tracked
+      && spipe_mask_ok);
+
+  for (genvar p = 0; p < NumSpipes; p++) begin : g_spipe
+    h_spipe_busy : assert property (@(posedge clk_i) disable iff (!u_bench.dut.rst_n)
+      tally_t'(u_bench.dut.u_links.flight_q[p]) == spipe_busy[p]);
+  end
+
+  // ==========================================================================
   // Reachability
   // ==========================================================================
 
