@@ -38,7 +38,7 @@ formal-grant:
 
 # No RAW, WAR or WAW violation on any register
 formal-hazard:
-	$(call formal_run,hazard,hazard,raw war waw own cover)
+	$(call formal_run,hazard,hazard,prove cover)
 
 # Every issued instruction dispatched exactly once, and within a bound
 formal-dispatch:
