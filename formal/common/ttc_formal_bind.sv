@@ -69,6 +69,19 @@ module ttc_formal_bind
     .wgnt_i            (wgnt)
   );
 
+  ttc_hazard_links u_links (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .track_warp_i ('0),
+    .track_reg_i  ('0),
+    .writer_i     (u_hazard.writer_q),
+    .warp_i       (u_hazard.warp_q),
+    .src_i        (u_hazard.src_q),
+    .read_i       (u_hazard.read_q),
+    .blocked_i    (u_hazard.blocked_q),
+    .older_i      (u_hazard.older_q)
+  );
+
   // ==========================================================================
   // Collector probes
   // ==========================================================================
