@@ -347,6 +347,12 @@ module ttc_scoreboard
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     clear_valid_i |-> !warp_pending_o[clear_warp_i]);
 
+  for (genvar k = 0; k < NumIssue; k++) begin : g_assert_issue
+    a_record_no_waw :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rec_valid_q[k] && rec_q[k].dst_valid |-> !write_q[rec_q[k].warp][rec_q[k].dst]);
+  end
+
   for (genvar i = 0; i < NumWrSources; i++) begin : g_assert_wdone
     a_wdone_pending :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -379,12 +385,6 @@ module ttc_scoreboard
   a_records_apart :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(&rec_valid_q) || rec_q[0].warp != rec_q[1].warp);
-
-  for (genvar k = 0; k < NumIssue; k++) begin : g_invariant_issue
-    a_record_no_waw :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      !(rec_valid_q[k] && rec_q[k].dst_valid) || !write_q[rec_q[k].warp][rec_q[k].dst]);
-  end
   // verilator lint_on SYNCASYNCNET
 `undef TTC_INVARIANTS
 `endif
