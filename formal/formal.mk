@@ -40,6 +40,11 @@ formal-grant:
 formal-hazard:
 	$(call formal_run,hazard,hazard,prove cover)
 
+# Planted faults of the order proof, each on its own copy of the RTL
+.PHONY: formal-hazard-faults
+formal-hazard-faults:
+	formal/hazard/faults.sh $(FORMAL_BUILD)
+
 # Every issued instruction dispatched exactly once, and within a bound
 formal-dispatch:
 	$(call formal_run,dispatch,dispatch,prove bound cover reach)
