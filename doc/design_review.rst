@@ -46,7 +46,7 @@ DR-06  Arbitration with round-robin over about 17         Serious   Flop-driven 
        requesters and a serial placement of 12                      allocator per bank in parallel, pending
        flexible reads is 28 to 30 logic levels                      write cleared from the registered grant
 DR-07  The issue loop (lookups, pick, scoreboard          Serious   Scoreboard update one cycle after the       test-top-hazards, test-frontend-full,
-       update) is 20 to 23 levels and cannot simply be              pick, with a same-warp bypass against the   formal-hazard (bounded), make synth
+       update) is 20 to 23 levels and cannot simply be              pick, with a same-warp bypass against the   formal-hazard (proved), make synth
        pipelined                                                    instruction issued in the previous cycle
 DR-08  Four scalar collectors each busy four cycles       Serious   A scalar collector counts as free in the    test-top-scalar-rate, target (b) in
        cap scalar issue at 1.0 per cycle, and conflicts             cycle it is certain to dispatch. Flexible   test-top-kernels, test-top-peak-rate
