@@ -271,6 +271,34 @@ module ttc_scu
     valid_q || (want_q == '0 && pend_q == '0 && flex_q == '0
                 && bank_q == '0 && row_q == '0));
 
+  // Requests hold until granted in full, the requester rule under which the
+  // arbiter's read bound is proved
+  logic       [NumSrc-1:0] open_q;
+  logic       [NumSrc-1:0] open_flex_q;
+  quad_mask_t [NumSrc-1:0] open_left_q;
+  bank_t      [NumSrc-1:0] open_bank_q;
+  row_t       [NumSrc-1:0] open_row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      open_q <= '0;
+    end else begin
+      for (int unsigned s = 0; s < NumSrc; s++) begin
+        open_q[s] <= rreq_valid_o[s]
+                  && (flex_q[s] ? rgnt_i[s] == '0 : (rreq_o[s].quads & ~rgnt_i[s]) != '0);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NumSrc; s++) begin
+      open_left_q[s] <= rreq_o[s].quads & ~rgnt_i[s];
+      open_bank_q[s] <= rreq_o[s].bank;
+      open_row_q[s]  <= rreq_o[s].row;
+      open_flex_q[s] <= rreq_o[s].flex;
+    end
+  end
+
   // Release only after the last capture, and scalar work only
   a_released_done : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !valid_q || !released_q || want_q == '0);
@@ -284,6 +312,10 @@ module ttc_scu
       !flex_q[s] || want_q[s] != '0);
     a_rvalid_quads : assert property (@(posedge clk_i) disable iff (!rst_ni)
       rvalid_q[s] == (want_q[s] != '0));
+    a_request_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !open_q[s] || (rreq_valid_o[s] && rreq_o[s].quads == open_left_q[s]
+                     && rreq_o[s].bank == open_bank_q[s] && rreq_o[s].row == open_row_q[s]
+                     && rreq_o[s].flex == open_flex_q[s]));
     a_row_cleared  : assert property (@(posedge clk_i) disable iff (!rst_ni)
       want_q[s] != '0 || pend_q[s] != '0 || (bank_q[s] == '0 && row_q[s] == '0));
   end
