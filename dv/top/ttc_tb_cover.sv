@@ -22,6 +22,7 @@ module ttc_tb_cover
   input warp_t                              launch_warp_i,
   input logic                               launch_ok,
   input logic          [TtcCfg.NumWarps-1:0] bar_release_i,
+  input logic          [TtcCfg.NumWarps-1:0] release_bad,
   input logic          [TtcCfg.NumWarps-1:0] bar_arrive_o,
   input logic          [TtcCfg.NumWarps-1:0] warp_done_o,
   input logic          [TtcCfg.NumWarps-1:0] head_flush,
@@ -657,7 +658,7 @@ module ttc_tb_cover
       end
       if ((bar_arrive_o & ~arrive_q) != '0) warp_cov.sample(3);
       if ((bar_release_i & bar_arrive_o) != '0) warp_cov.sample(4);
-      if ((bar_release_i & ~bar_arrive_o & ~arrive_q) != '0) warp_cov.sample(5);
+      if ((bar_release_i & ~bar_arrive_o & ~release_bad) != '0) warp_cov.sample(5);
       for (int unsigned k = 0; k < 2; k++) begin
         if (dec_valid_i[k] && slot_known[k] && slot_live[k] && head_flush[dec_slot_i[k].warp]) begin
           warp_cov.sample(6);
@@ -727,6 +728,7 @@ bind ttc_top ttc_tb_cover u_cover (
   .launch_warp_i  (launch_warp_i),
   .launch_ok      (u_warp_sched.launch_ok),
   .bar_release_i  (bar_release_i),
+  .release_bad    (u_warp_sched.release_bad),
   .bar_arrive_o   (bar_arrive_o),
   .warp_done_o    (warp_done_o),
   .head_flush     (head_flush),
