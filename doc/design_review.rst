@@ -42,9 +42,9 @@ DR-05  A compressed write to bank 0 quad 0 while          Serious   A write refu
        collectors keep reading U registers there:                   promotion on its subarray. Read bound 48    test-arb-full, test-top-quad0
        promoted reads win in turn and the write is                  and write bound 44 cycles
        never granted
-DR-06  Arbitration with round-robin over about 17         Serious   Flop-driven request vectors, one flexible   make synth (full size, arbiter paths)
-       requesters and a serial placement of 12                      allocator per bank in parallel, pending
-       flexible reads is 28 to 30 logic levels                      write cleared from the registered grant
+DR-06  Arbitration with round-robin over about 17         Serious   Flop-driven request vectors, one flexible   make synth (full size, arbiter paths),
+       requesters and a serial placement of 12                      allocator per bank in parallel, pending     make pnr-arb (full size) and pnr-arb_vrf
+       flexible reads is 28 to 30 logic levels                      write cleared from the registered grant     (small size, with the macros)
 DR-07  The issue loop (lookups, pick, scoreboard          Serious   Scoreboard update one cycle after the       test-top-hazards, test-frontend-full,
        update) is 20 to 23 levels and cannot simply be              pick, with a same-warp bypass against the   formal-hazard (bounded), make synth
        pipelined                                                    instruction issued in the previous cycle

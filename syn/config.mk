@@ -75,12 +75,16 @@ export VERILOG_DEFINES  = -D TTC_CFG_SMALL
 export CORE_UTILIZATION = 50
 endif
 
-# Collectors at small size, with a die set by their 256-bit operand pins
+# Collectors at small size. Their 14,000 pins take two layers on each edge,
+# because a die wide enough for one layer grows a clock tree whose skew the
+# hold repair cannot make up.
 ifeq ($(PNR_RUN),collect)
 export DESIGN_NAME      = ttc_collect
 export VERILOG_DEFINES  = -D TTC_CFG_SMALL
-export DIE_AREA         = 0 0 200 200
-export CORE_AREA        = 5 5 195 195
+export DIE_AREA         = 0 0 130 130
+export CORE_AREA        = 5 5 125 125
+export IO_PLACER_H      = M4 M6
+export IO_PLACER_V      = M5 M7
 endif
 
 ifeq ($(PNR_RUN),wb)
