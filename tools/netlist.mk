@@ -114,24 +114,30 @@ gate-reset: $(GATE_NETLIST)
 # Planted fault
 # ============================================================================
 
-# A deliberate test bug: one AND2 of the status registers' netlist becomes an
-# OR2 in a copy, and the check must find the difference. Any other outcome,
-# a pass or no answer among them, fails this target.
-FAULT_UNIT  := csr
-FAULT_BUILD  = $(EQUIV_BUILD)/fault-$(FAULT_UNIT)
+# A deliberate test bug: in a copy of the routed netlist of one layout run,
+# one AND2 becomes an OR2, and make equiv on that copy must find the
+# difference (exit 1 of the checker). A pass, no answer or a missing run
+# fails this target.
+FAULT_RUN   ?= spipe
+FAULT_BUILD  = $(NETLIST_BUILD)/fault
+FAULT_PNR    = $(FAULT_BUILD)/pnr/$(FAULT_RUN)
+FAULT_VARS   = objects/asap7/$(FAULT_RUN)/base
+FAULT_SYNTH  = results/asap7/$(FAULT_RUN)/base
 
 equiv-fault:
-	@mkdir -p $(EQUIV_BUILD)
-	@test -f $(EQUIV_BUILD)/full-$(FAULT_UNIT)/in/net.v \
-	  || $(MAKE) --no-print-directory equiv-full-$(subst _,-,$(FAULT_UNIT))
-	@mkdir -p $(NETLIST_BUILD)/fault
-	$(PYTHON) tools/fault.py --netlist $(EQUIV_BUILD)/full-$(FAULT_UNIT)/in/net.v \
-	  --out $(NETLIST_BUILD)/fault/net.v --from-cell AND2x2_ASAP7_75t_R --to-cell OR2x2_ASAP7_75t_R
-	@rm -f $(NETLIST_BUILD)/fault/results.tsv
-	-$(PYTHON) tools/equiv.py --results $(NETLIST_BUILD)/fault/results.tsv --budget $(EQUIV_BUDGET) \
-	  --threads $(EQUIV_THREADS) --name fault-$(FAULT_UNIT) --kind planted --top ttc_$(FAULT_UNIT) \
-	  --filelist rtl/ttc_full.f --define TTC_ASAP7_MACROS --netlist $(NETLIST_BUILD)/fault/net.v \
-	  --hints $(EQUIV_BUILD)/full-$(FAULT_UNIT)/in/st --work $(FAULT_BUILD)
-	@cut -f5,6 $(NETLIST_BUILD)/fault/results.tsv | grep -q '^FAILED (exit 1)' \
-	  || { echo "FAIL equiv-fault: the planted fault was not found"; exit 1; }
-	@echo "PASS equiv-fault: the planted fault was found"
+	@rm -rf $(FAULT_BUILD)
+	@mkdir -p $(FAULT_PNR)/final $(FAULT_PNR)/$(FAULT_VARS) $(FAULT_PNR)/$(FAULT_SYNTH)
+	@ls $(PNR_DIR)/$(FAULT_RUN)/final/*.v > /dev/null \
+	  || { echo "FAIL equiv-fault: run $(FAULT_RUN) has no routed netlist"; exit 1; }
+	cp $(PNR_DIR)/$(FAULT_RUN)/$(FAULT_VARS)/vars.sh $(FAULT_PNR)/$(FAULT_VARS)/
+	cp $(PNR_DIR)/$(FAULT_RUN)/$(FAULT_SYNTH)/1_2_yosys.v $(FAULT_PNR)/$(FAULT_SYNTH)/
+	netlist=$$(ls $(PNR_DIR)/$(FAULT_RUN)/final/*.v) && \
+	  $(PYTHON) tools/fault.py --netlist $$netlist --out $(FAULT_PNR)/final/$$(basename $$netlist) \
+	    --from-cell AND2x2_ASAP7_75t_R --to-cell OR2x2_ASAP7_75t_R
+	-$(MAKE) --no-print-directory equiv EQUIV_RUNS=$(FAULT_RUN) PNR_DIR=$(FAULT_BUILD)/pnr \
+	  EQUIV_BUILD=$(FAULT_BUILD)/equiv > $(FAULT_BUILD)/equiv.log 2>&1
+	@grep -E '^equiv |^  the designs|^(PASS|FAIL) equiv' $(FAULT_BUILD)/equiv.log
+	@grep -q '^FAIL equiv: not every netlist was proved' $(FAULT_BUILD)/equiv.log \
+	  && cut -f5 $(FAULT_BUILD)/equiv/routed.tsv | grep -qx 'FAILED (exit 1)' \
+	  || { echo "FAIL equiv-fault: make equiv did not find the planted fault"; exit 1; }
+	@echo "PASS equiv-fault: make equiv found the planted fault"
