@@ -7,6 +7,7 @@ include tools/tools.mk
 include dv/mutants/mutants.mk
 include tools/netlist.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 BUILD       ?= build
 SEED        ?= 1
@@ -30,6 +31,7 @@ ci:
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) mutants-ci UNITS="$(CI_UNITS)"
+	$(MAKE) coverage
 
 # ============================================================================
 # Lint
@@ -136,6 +138,7 @@ test-spipe: $(SPIPE_VECTORS)
 TOP_FILES  := dv/top/top.f dv/model/ttc_fp.c
 TOP_TESTS  := apb random errors reset zero_mask mem_order compress readers \
               scalar_rate exit_slots launch_release quad0 hazards simd_ports
+TOP_TESTS  += peak_rate expand_reader scalar_busy barrier_scalar lane_write reset_traffic
 SMALL_TESTS := random errors reset hazards exit_slots
 
 TOP_TARGETS := $(addprefix test-top-,$(subst _,-,$(TOP_TESTS))) \
@@ -197,7 +200,10 @@ synth:
 	@mkdir -p $(BUILD)/synth
 	$(run_synth) $(RTL_FULL) ttc_top $(BUILD)/synth TTC_ASAP7_MACROS > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
-	@grep -E 'FLOW-04[012]' $(BUILD)/synth/synth.log
+	@$(synth_summary) $(BUILD)/synth
+
+# Place and route, unit by unit (make -j2 pnr)
+include tools/pnr.mk
 
 clean:
 	rm -rf $(BUILD)
