@@ -33,10 +33,14 @@ EQUIV_ALLOW_SYNTH ?=
 EQUIV_RUNS        := $(shell sed -n 's/^ifeq (\$$(PNR_RUN),\(.*\))$$/\1/p' syn/config.mk 2>/dev/null)
 EQUIV_ROUTED      := $(addprefix equiv-run-,$(EQUIV_RUNS))
 
+# Runs whose top holds the reset synchronizer prove without the control rule
+# (see equiv-small-top below).
+EQUIV_TOP_RUNS    ?= top_small
+
 $(EQUIV_ROUTED): equiv-run-%:
 	@mkdir -p $(EQUIV_BUILD)
 	$(EQUIV_RUN) --name run-$* --kind routed --pnr-run $* --pnr-dir $(PNR_DIR) \
-	  --pnr-synth-tcl $(PNR_SYNTH_TCL) \
+	  --pnr-synth-tcl $(PNR_SYNTH_TCL) $(if $(filter $*,$(EQUIV_TOP_RUNS)),--job-line 'control_rule: off') \
 	  $(if $(EQUIV_ALLOW_SYNTH),--allow-synth) --work $(EQUIV_BUILD)/run-$*
 
 # equiv-synth proves netlists synthesized here: every unit at full size with
