@@ -36,6 +36,8 @@ bmc: read_slang -D TTC_CFG_SMALL -D FORMAL -I rtl --top ttc_dispatch_formal -f r
 bound: read_slang -D TTC_CFG_SMALL -D FORMAL -D DISPATCH_BOUND -I rtl --top ttc_dispatch_formal -f rtl_proof.f ttc_collect_proof.sv common/ttc_formal_pkg.sv common/ttc_spipe_free.sv common/ttc_formal_env.sv common/ttc_grant_rules.sv common/ttc_formal_bench.sv common/ttc_dispatch_check.sv ttc_dispatch_formal.sv
 reach: read_slang -D TTC_CFG_SMALL -D FORMAL -D DISPATCH_BOUND -I rtl --top ttc_dispatch_formal -f rtl_proof.f ttc_collect_proof.sv common/ttc_formal_pkg.sv common/ttc_spipe_free.sv common/ttc_formal_env.sv common/ttc_grant_rules.sv common/ttc_formal_bench.sv common/ttc_dispatch_check.sv ttc_dispatch_formal.sv
 cover: read_slang -D TTC_CFG_SMALL -D FORMAL -I rtl --top ttc_dispatch_formal -f rtl_proof.f ttc_collect_proof.sv common/ttc_formal_pkg.sv common/ttc_spipe_free.sv common/ttc_formal_env.sv common/ttc_grant_rules.sv common/ttc_formal_bench.sv common/ttc_dispatch_check.sv ttc_dispatch_formal.sv
+# The units whose outputs are cut keep their own assertions out of this proof
+chformal -remove c:u_bench.dut.u_scoreboard.* c:u_bench.dut.u_wb.* c:u_bench.dut.u_vrf.* c:u_bench.dut.u_bank_arb.*
 cutpoint w:u_bench.dut.rst_n
 cutpoint w:u_bench.dut.head_hazard w:u_bench.dut.head_src_u w:u_bench.dut.warp_pending w:u_bench.dut.lookup_pending w:u_bench.dut.lookup_u w:u_bench.dut.sb_idle
 cutpoint w:u_bench.dut.wb_ready w:u_bench.dut.spipe_credit w:u_bench.dut.wreq_valid w:u_bench.dut.wreq w:u_bench.dut.wdone_valid w:u_bench.dut.wdone w:u_bench.dut.retire_wb w:u_bench.dut.err_wb w:u_bench.dut.wb_idle
