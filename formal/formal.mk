@@ -11,7 +11,7 @@
 
 SBY           ?= sby
 FORMAL_BUILD   = $(abspath $(or $(BUILD),build))/formal
-FORMAL_PROOFS := arb grant hazard dispatch uniform
+FORMAL_PROOFS := arb grant hazard dispatch uniform credit
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -52,3 +52,12 @@ formal-dispatch-faults:
 # A set U bit gives one value in every lane of a read
 formal-uniform:
 	$(call formal_run,uniform,uniform,bmc cover)
+
+# Scalar credit returned by the writeback unit within a bound
+formal-credit:
+	$(call formal_run,credit,credit,prove cover)
+
+# Planted faults of the credit proof, each on its own copy of the RTL
+.PHONY: formal-credit-faults
+formal-credit-faults:
+	formal/credit/faults.sh $(FORMAL_BUILD)
