@@ -98,6 +98,11 @@ COV_TOP_TESTS ?= apb random errors reset zero_mask mem_order compress readers \
                  exit_slots launch_release quad0 hazards simd_ports
 $(foreach t,$(COV_TOP_TESTS),$(eval $(call cov_run,top-small-$(t),top-small,tb_top,+test=$(t) +seed=$(COV_SEED))))
 
+# The random tests draw modes, masks and back-pressure from their seed, and
+# a few seeds more reach mode and pool bins that seed 1 leaves empty.
+COV_SEEDS ?= 2 3 4 5 6 7 8
+$(foreach s,$(COV_SEEDS),$(foreach t,random errors reset,$(eval $(call cov_run,top-small-$(t)-seed$(s),top-small,tb_top,+test=$(t) +seed=$(s)))))
+
 COV_TOP_DATA := $(COV_DATA)
 COV_DATA     :=
 
