@@ -18,11 +18,14 @@ root=$(pwd)
 results=$work/results/asap7/$run/base
 logs=$work/logs/asap7/$run/base
 
+# The flow's makefile is run on its own, one step at a time: under the
+# jobserver of make -j2 pnr it asks for an SDC before the step that writes it.
 flow() {
-  make --no-print-directory -f "$FLOW_HOME/Makefile" \
-    DESIGN_CONFIG="$root/syn/config.mk" PNR_RUN="$run" WORK_HOME="$work" \
-    NUM_CORES="$cores" OPENROAD_EXE="$(command -v laypnr)" PNR_TOOL=laypnr \
-    POST_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" "$@"
+  env -u MAKEFLAGS -u MFLAGS -u MAKELEVEL \
+    make -j1 --no-print-directory -f "$FLOW_HOME/Makefile" \
+      DESIGN_CONFIG="$root/syn/config.mk" PNR_RUN="$run" WORK_HOME="$work" \
+      NUM_CORES="$cores" OPENROAD_EXE="$(command -v laypnr)" PNR_TOOL=laypnr \
+      POST_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" "$@"
 }
 
 # A new run starts from empty folders. The last finished netlist stays in
