@@ -5,7 +5,9 @@
 
 include tools/tools.mk
 include dv/mutants/mutants.mk
+include tools/netlist.mk
 include formal/formal.mk
+include dv/coverage/coverage.mk
 
 BUILD       ?= build
 SEED        ?= 1
@@ -29,6 +31,7 @@ ci:
 	$(MAKE) test
 	$(MAKE) elab
 	$(MAKE) mutants-ci UNITS="$(CI_UNITS)"
+	$(MAKE) coverage
 
 # ============================================================================
 # Lint
@@ -135,6 +138,7 @@ test-spipe: $(SPIPE_VECTORS)
 TOP_FILES  := dv/top/top.f dv/model/ttc_fp.c
 TOP_TESTS  := apb random errors reset zero_mask mem_order compress readers \
               scalar_rate exit_slots launch_release quad0 hazards simd_ports
+TOP_TESTS  += peak_rate expand_reader scalar_busy barrier_scalar lane_write reset_traffic
 SMALL_TESTS := random errors reset hazards exit_slots
 
 TOP_TARGETS := $(addprefix test-top-,$(subst _,-,$(TOP_TESTS))) \

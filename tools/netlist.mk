@@ -1,0 +1,147 @@
+# ============================================================================
+# netlist.mk
+# Equivalence, gate-level simulation and reset of netlists
+# ============================================================================
+
+# Included by the top Makefile, which sets BUILD, PYTHON, SEED and sim_test.
+# None of these targets runs in CI.
+
+NETLIST_BUILD   = $(BUILD)/netlist
+EQUIV_BUILD     = $(NETLIST_BUILD)/equiv
+EQUIV_RESULTS  ?= $(EQUIV_BUILD)/results.tsv
+EQUIV_BUDGET   ?= 1800
+EQUIV_THREADS  ?= 2
+EQUIV_JOBS     ?= 2
+EQUIV_RUN       = $(PYTHON) tools/equiv.py --results $(EQUIV_RESULTS) \
+                  --budget $(EQUIV_BUDGET) --threads $(EQUIV_THREADS)
+
+.PHONY: equiv gate-sim gate-reset equiv-fault
+
+# ============================================================================
+# Equivalence
+# ============================================================================
+
+# equiv proves the routed netlist of every layout run of syn/config.mk. The
+# synthesis of each run is repeated with a stage folder for the hints, and
+# the reference is written from the same variables, so it reads the same
+# sources, defines and top. A run without a routed netlist fails, unless
+# EQUIV_ALLOW_SYNTH=1, which proves the run's synthesized netlist instead
+# and says so in the table.
+PNR_DIR           ?= $(BUILD)/pnr
+PNR_SYNTH_TCL     ?= tools/pnr_synth.tcl
+EQUIV_ALLOW_SYNTH ?=
+EQUIV_RUNS        := $(shell sed -n 's/^ifeq (\$$(PNR_RUN),\(.*\))$$/\1/p' syn/config.mk 2>/dev/null)
+EQUIV_ROUTED      := $(addprefix equiv-run-,$(EQUIV_RUNS))
+
+# Runs whose top holds the reset synchronizer prove without the control rule
+# (see equiv-small-top below).
+EQUIV_TOP_RUNS    ?= top_small
+
+$(EQUIV_ROUTED): equiv-run-%:
+	@mkdir -p $(EQUIV_BUILD)
+	$(EQUIV_RUN) --name run-$* --kind routed --pnr-run $* --pnr-dir $(PNR_DIR) \
+	  --pnr-synth-tcl $(PNR_SYNTH_TCL) $(if $(filter $*,$(EQUIV_TOP_RUNS)),--job-line 'control_rule: off') \
+	  $(if $(EQUIV_ALLOW_SYNTH),--allow-synth) --work $(EQUIV_BUILD)/run-$*
+
+# equiv-synth proves netlists synthesized here: every unit at full size with
+# the register file on its macros, and the small configuration whole, which
+# also covers the glue of the top level.
+EQUIV_UNITS := ibuf warp_sched scoreboard collect bank_arb vrf spipe wb csr counters rst_sync
+EQUIV_SYNTH := $(addprefix equiv-full-,$(subst _,-,$(EQUIV_UNITS))) equiv-small-top
+
+define equiv_unit_rule
+equiv-full-$(subst _,-,$(1)):
+	@mkdir -p $(EQUIV_BUILD)
+	$(EQUIV_RUN) --name full-$(1) --top ttc_$(1) --filelist rtl/ttc_full.f \
+	  --define TTC_ASAP7_MACROS --work $(EQUIV_BUILD)/full-$(1)
+endef
+$(foreach u,$(EQUIV_UNITS),$(eval $(call equiv_unit_rule,$(u))))
+
+# The reset synchronizer drives the clears of the whole block, and the
+# control rule refuses it as a clear without a partner of its own in the
+# word-level reference, so the rule is off for this case alone.
+equiv-small-top:
+	@mkdir -p $(EQUIV_BUILD)
+	$(EQUIV_RUN) --name small-top --top ttc_top --filelist rtl/ttc_small.f \
+	  --job-line 'control_rule: off' --work $(EQUIV_BUILD)/small-top
+
+.PHONY: equiv-synth $(EQUIV_ROUTED) $(EQUIV_SYNTH)
+
+# equiv_all: cases, table. Every case runs, then the table decides. A case without
+# a row of its own counts as failed.
+define equiv_all
+	@mkdir -p $(EQUIV_BUILD)
+	@rm -f $(2)
+	@test -n "$(1)" || { echo "FAIL equiv: no cases (is syn/config.mk there?)"; exit 1; }
+	-@$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) EQUIV_RESULTS=$(2) $(1)
+	@echo "equivalence results:"
+	@cut -f1-7 $(2) | column -t -s "$$(printf '\t')"
+	@test "$$(cut -f1 $(2) | sort -u | wc -l)" = "$(words $(1))" \
+	  || { echo "FAIL equiv: $(words $(1)) cases, $$(wc -l < $(2)) results"; exit 1; }
+	@! cut -f5 $(2) | grep -qv '^proved$$' \
+	  || { echo "FAIL equiv: not every netlist was proved"; exit 1; }
+	@echo "PASS equiv: $(words $(1)) netlists proved, $$(cut -f2 $(2) | grep -c '^routed$$') of them routed"
+endef
+
+equiv:
+	$(call equiv_all,$(EQUIV_ROUTED),$(EQUIV_BUILD)/routed.tsv)
+
+equiv-synth:
+	$(call equiv_all,$(EQUIV_SYNTH),$(EQUIV_BUILD)/synth.tsv)
+
+# ============================================================================
+# Gate-level simulation
+# ============================================================================
+
+# The full-size netlist of make synth, with the platform's cell models and
+# the project's model of the RAM macro. Timing checks are off, so the run is
+# zero delay and every flop starts unknown.
+GATE_NETLIST ?= $(BUILD)/synth/ttc_top.v
+GATE_CELLS    = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
+                  asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
+                  asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
+                  asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
+
+run_gate_sim = $(SIMULATOR) sim -f $(1) $(GATE_NETLIST) $(GATE_CELLS) -nospecify \
+               --top $(2) --seed $(3) $(4)
+
+$(GATE_NETLIST):
+	$(MAKE) synth
+
+gate-sim: $(GATE_NETLIST)
+	$(call sim_test,gate-random,dv/gate/gate_top.f dv/model/ttc_fp.c,tb_top,$(SEED),+test=random +seed=$(SEED),,run_gate_sim)
+
+gate-reset: $(GATE_NETLIST)
+	$(call sim_test,gate-reset,dv/gate/gate_reset.f,tb_gate_reset,$(SEED),,PASS gate reset,run_gate_sim)
+
+# ============================================================================
+# Planted fault
+# ============================================================================
+
+# A deliberate test bug: in a copy of the routed netlist of one layout run,
+# one AND2 becomes an OR2, and make equiv on that copy must find the
+# difference (exit 1 of the checker). A pass, no answer or a missing run
+# fails this target.
+FAULT_RUN   ?= spipe
+FAULT_BUILD  = $(NETLIST_BUILD)/fault
+FAULT_PNR    = $(FAULT_BUILD)/pnr/$(FAULT_RUN)
+FAULT_VARS   = objects/asap7/$(FAULT_RUN)/base
+FAULT_SYNTH  = results/asap7/$(FAULT_RUN)/base
+
+equiv-fault:
+	@rm -rf $(FAULT_BUILD)
+	@mkdir -p $(FAULT_PNR)/final $(FAULT_PNR)/$(FAULT_VARS) $(FAULT_PNR)/$(FAULT_SYNTH)
+	@ls $(PNR_DIR)/$(FAULT_RUN)/final/*.v > /dev/null \
+	  || { echo "FAIL equiv-fault: run $(FAULT_RUN) has no routed netlist"; exit 1; }
+	cp $(PNR_DIR)/$(FAULT_RUN)/$(FAULT_VARS)/vars.sh $(FAULT_PNR)/$(FAULT_VARS)/
+	cp $(PNR_DIR)/$(FAULT_RUN)/$(FAULT_SYNTH)/1_2_yosys.v $(FAULT_PNR)/$(FAULT_SYNTH)/
+	netlist=$$(ls $(PNR_DIR)/$(FAULT_RUN)/final/*.v) && \
+	  $(PYTHON) tools/fault.py --netlist $$netlist --out $(FAULT_PNR)/final/$$(basename $$netlist) \
+	    --from-cell AND2x2_ASAP7_75t_R --to-cell OR2x2_ASAP7_75t_R
+	-$(MAKE) --no-print-directory equiv EQUIV_RUNS=$(FAULT_RUN) PNR_DIR=$(FAULT_BUILD)/pnr \
+	  EQUIV_BUILD=$(FAULT_BUILD)/equiv > $(FAULT_BUILD)/equiv.log 2>&1
+	@grep -E '^equiv |^  the designs|^(PASS|FAIL) equiv' $(FAULT_BUILD)/equiv.log
+	@grep -q '^FAIL equiv: not every netlist was proved' $(FAULT_BUILD)/equiv.log \
+	  && cut -f5 $(FAULT_BUILD)/equiv/routed.tsv | grep -qx 'FAILED (exit 1)' \
+	  || { echo "FAIL equiv-fault: make equiv did not find the planted fault"; exit 1; }
+	@echo "PASS equiv-fault: make equiv found the planted fault"
