@@ -95,24 +95,35 @@ equiv-synth:
 
 # The full-size netlist of make synth, with the platform's cell models and
 # the project's model of the RAM macro. Timing checks are off, so the run is
-# zero delay and every flop starts unknown.
+# zero delay and every flop starts unknown. gate-routed runs the same two
+# tests on the routed netlist of the small top level (layout run top_small).
 GATE_NETLIST ?= $(BUILD)/synth/ttc_top.v
+GATE_DEFINES ?=
+GATE_NAME    ?= gate
+GATE_ROUTED  ?= $(PNR_DIR)/top_small/final/ttc_top.v
 GATE_CELLS    = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
                   asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
                   asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
                   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 
-run_gate_sim = $(SIMULATOR) sim -f $(1) $(GATE_NETLIST) $(GATE_CELLS) -nospecify \
+run_gate_sim = $(SIMULATOR) sim $(GATE_DEFINES) -f $(1) $(GATE_NETLIST) $(GATE_CELLS) -nospecify \
                --top $(2) --seed $(3) $(4)
 
-$(GATE_NETLIST):
+.PHONY: gate-routed
+
+$(BUILD)/synth/ttc_top.v:
 	$(MAKE) synth
 
 gate-sim: $(GATE_NETLIST)
-	$(call sim_test,gate-random,dv/gate/gate_top.f dv/model/ttc_fp.c,tb_top,$(SEED),+test=random +seed=$(SEED),,run_gate_sim)
+	$(call sim_test,$(GATE_NAME)-random,dv/gate/gate_top.f dv/model/ttc_fp.c,tb_top,$(SEED),+test=random +seed=$(SEED),,run_gate_sim)
 
 gate-reset: $(GATE_NETLIST)
-	$(call sim_test,gate-reset,dv/gate/gate_reset.f,tb_gate_reset,$(SEED),,PASS gate reset,run_gate_sim)
+	$(call sim_test,$(GATE_NAME)-reset,dv/gate/gate_reset.f,tb_gate_reset,$(SEED),,PASS gate reset,run_gate_sim)
+
+gate-routed:
+	@test -f $(GATE_ROUTED) || { echo "FAIL gate-routed: no routed netlist $(GATE_ROUTED)"; exit 1; }
+	$(MAKE) --no-print-directory gate-sim gate-reset GATE_NETLIST=$(GATE_ROUTED) \
+	  GATE_DEFINES=+define+TTC_CFG_SMALL GATE_NAME=gate-routed
 
 # ============================================================================
 # Planted fault
