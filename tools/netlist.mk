@@ -75,7 +75,7 @@ define equiv_all
 	@test -n "$(1)" || { echo "FAIL equiv: no cases (is syn/config.mk there?)"; exit 1; }
 	-@$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) EQUIV_RESULTS=$(2) $(1)
 	@echo "equivalence results:"
-	@cut -f1-7 $(2) | column -t -s "$$(printf '\t')"
+	@cut -f1-8 $(2) | column -t -s "$$(printf '\t')"
 	@test "$$(cut -f1 $(2) | sort -u | wc -l)" = "$(words $(1))" \
 	  || { echo "FAIL equiv: $(words $(1)) cases, $$(wc -l < $(2)) results"; exit 1; }
 	@! cut -f5 $(2) | grep -qv '^proved$$' \
