@@ -655,11 +655,23 @@ the arbiter at the small configuration. With the neighbours ready, every
 instruction is therefore dispatched within a bounded number of cycles after its
 issue.
 
-Dispatch is bounded in turn. While every dispatch port is ready, and the
-writeback unit returns a scalar pipeline credit at the latest in the 46th
-consecutive cycle in which that pipeline has none, every instruction that does
-not retire at issue is dispatched at most 238 cycles after its issue, and a
-vector instruction at most 72 cycles after it. Every source read is captured by
+The writeback unit returns a scalar pipeline credit at the latest in the 90th
+consecutive cycle in which that pipeline has none. A credit returns in the
+cycle after a result leaves the pipeline's queue for its write lane, which it
+does as soon as the lane is free. While the pipeline has no credit the queue
+holds a result, because the pipeline, its request and a returning credit
+account for at most 6 of the 8 credits. A partial-mask result to a U register
+holds the lane longest. Taken in cycle 0, its expansion read is granted by
+cycle 45, the merge follows in cycle 46, and its write is granted by cycle 91,
+when the next result is taken. The credit returned in cycle 1 is spent in
+cycle 2 at the earliest, so the pipeline has none from cycle 3 to cycle 92,
+in which the next credit returns. The delay holds at both configurations and
+is proved and reached on the writeback unit at the small configuration by
+``make formal-credit``.
+
+Dispatch is bounded in turn. While every dispatch port is ready, every
+instruction that does not retire at issue is dispatched at most 414 cycles
+after its issue, and a vector instruction at most 72 cycles after it. Every source read is captured by
 cycle 50 (the request in cycle 1, at most 48 refused cycles, the grant and the
 capture). A vector collector then waits at most 18 cycles for its release,
 because every cycle of waiting lowers a count that starts at no more than 18
@@ -668,10 +680,11 @@ robin, and one for each of the 4 scalar collectors that still owe a release,
 which go first), and it is ready one cycle later. The SIMD ports take the two
 oldest ready collectors each cycle, so at most 3 more cycles pass, and the SFU
 and LSU ports take at most 2 older collectors of the 3 that each may hold. A
-scalar collector may go to a pipeline from cycle 50 and goes within 47 cycles
+scalar collector may go to a pipeline from cycle 50 and goes within 91 cycles
 (the credit delay plus one) for each of the 3 older scalar collectors and for
-itself, so by cycle 237, and its request reaches the pipeline in the next cycle.
-The bound is proved at the small configuration by ``make formal-dispatch``.
+itself, so by cycle 413, and its request reaches the pipeline in the next cycle.
+The bound is proved at the small configuration by ``make formal-dispatch``,
+which takes the credit delay as ``make formal-credit`` proves it.
 
 The peak issue rate is one vector and one scalar instruction in every cycle. It
 is reached on a stream of independent instructions from many warps, with the

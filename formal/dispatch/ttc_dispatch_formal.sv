@@ -272,7 +272,11 @@ module ttc_dispatch_formal
   localparam int unsigned ReadLimit   = TtcCfg.ReadStarveLimit;
   localparam int unsigned WriteLimit  = TtcCfg.WriteStarveLimit;
   localparam int unsigned ReadBound   = ReadLimit + NumRead + (NumRead - 1) / WriteLimit;
-  localparam int unsigned CreditDelay = 46;
+  localparam int unsigned WriteBound  = NumWrReq * (WriteLimit + 1) - 1;
+
+  // The credit delay that formal-credit proves on the writeback unit: an
+  // expansion read and a write, each granted by cycle WriteBound + 1
+  localparam int unsigned CreditDelay = 2 * (WriteBound + 1);
 
   // Every read is captured by ReadDone. A vector collector is released by
   // ReleaseDone, because each cycle in which it waits either moves the
@@ -286,7 +290,7 @@ module ttc_dispatch_formal
   localparam int unsigned ScaGo       = ReadDone + NumScu * (CreditDelay + 1) - 1;
   localparam int unsigned ScaBound    = ScaGo + 1;
   localparam int unsigned VecBound    = (AluBound > LsuBound) ? AluBound : LsuBound;
-  localparam int unsigned AgeWidth    = 8;
+  localparam int unsigned AgeWidth    = 9;
   localparam int unsigned ScuWidth    = $clog2(NumScu + 1);
   localparam int unsigned VcuWidth    = $clog2(NumVcu + 1);
   localparam int unsigned PtrWidth    = $clog2(NumVcu);
