@@ -41,6 +41,12 @@ module ttc_credit_formal
 
   localparam int unsigned CountWidth  = 8;
   localparam int unsigned CreditWidth = $clog2(CreditDepth + 1);
+
+  // Write lane state encodings
+  localparam logic [2:0] LaneIdle     = 3'b000;
+  localparam logic [2:0] LaneWrite    = 3'b001;
+  localparam logic [2:0] LaneExpRead  = 3'b011;
+  localparam logic [2:0] LaneExpMerge = 3'b100;
   // verilog_format: on
 
   typedef logic [CountWidth-1:0] count_t;
@@ -241,7 +247,6 @@ module ttc_credit_formal
       !sres_valid[p] || !dut.g_spipe[p].full);
   end
 
-`ifndef CREDIT_BARE
   // ==========================================================================
   // Induction strengthening
   // ==========================================================================
@@ -263,10 +268,10 @@ module ttc_credit_formal
     logic [3:0] in_flight;
 
     assign state      = dut.g_lane[Source].u_lane.state_q;
-    assign lane_idle  = state == 3'b000;
-    assign write      = state == 3'b001;
-    assign exp_read   = state == 3'b011;
-    assign exp_merge  = state == 3'b100;
+    assign lane_idle  = state == LaneIdle;
+    assign write      = state == LaneWrite;
+    assign exp_read   = state == LaneExpRead;
+    assign exp_merge  = state == LaneExpMerge;
     assign merged     = dut.g_spipe[p].merged_q;
     assign take       = dut.take[Source];
     assign last_grant = dut.g_lane[Source].u_lane.last_grant;
@@ -322,7 +327,6 @@ module ttc_credit_formal
       !write || (merged ? (age_q >= mon + count_t'(3) && age_q <= mon + count_t'(WriteBound + 3))
                         : age_q == mon + 1'b1));
   end
-`endif
 
 `ifdef CREDIT_NARROW
   // ==========================================================================
