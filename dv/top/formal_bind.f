@@ -4,3 +4,4 @@ formal/common/ttc_hazard_links.sv
 formal/common/ttc_dispatch_check.sv
 formal/common/ttc_uniform_check.sv
 formal/common/ttc_formal_bind.sv
+formal/common/ttc_credit_check.sv
