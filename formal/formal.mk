@@ -51,4 +51,9 @@ formal-dispatch-faults:
 
 # A set U bit gives one value in every lane of a read
 formal-uniform:
-	$(call formal_run,uniform,uniform,bmc cover)
+	$(call formal_run,uniform,uniform,prove cover)
+
+# Planted faults of the uniform proof, each on its own copy of the RTL
+.PHONY: formal-uniform-faults
+formal-uniform-faults:
+	formal/uniform/faults.sh $(FORMAL_BUILD)/uniform_faults

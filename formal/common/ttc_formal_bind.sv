@@ -133,7 +133,7 @@ module ttc_formal_bind
     .load_data_i     (vcu_load_data),
     .track_u_i       (1'b0),
     .track_pending_i (1'b1),
-    .sub_cmd_i       (sub_cmd)
+    .stored_i        ('0)
   );
 
   // Stored value of a few registers, drawn from the seed among the low
@@ -153,19 +153,17 @@ module ttc_formal_bind
   end
 
   for (genvar i = 0; i < NumTracked; i++) begin : g_stored
-    logic track_u;
-    logic track_pending;
-
-    always_comb begin
-      track_u       = u_scoreboard.uniform_q[track_warp[i]][track_reg[i]];
-      track_pending = u_scoreboard.write_q[track_warp[i]][track_reg[i]];
-      for (int unsigned k = 0; k < NumIssue; k++) begin
-        track_pending = track_pending || (u_scoreboard.rec_valid_q[k]
-                                          && u_scoreboard.rec_q[k].dst_valid
-                                          && u_scoreboard.rec_q[k].warp == track_warp[i]
-                                          && u_scoreboard.rec_q[k].dst == track_reg[i]);
-      end
-    end
+    ttc_uniform_inv u_inv (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .track_warp_i    (track_warp[i]),
+      .track_reg_i     (track_reg[i]),
+      .outside_known_i (1'b0),
+      .outside_i       ('0),
+      .stored_o        (),
+      .track_u_o       (),
+      .track_pending_o ()
+    );
 
     ttc_uniform_check u_stored (
       .clk_i           (clk_i),
@@ -183,9 +181,9 @@ module ttc_formal_bind
       .rdata_i         (rdata),
       .load_i          (vcu_load),
       .load_data_i     (vcu_load_data),
-      .track_u_i       (track_u),
-      .track_pending_i (track_pending),
-      .sub_cmd_i       (sub_cmd)
+      .track_u_i       (u_inv.track_u_o),
+      .track_pending_i (u_inv.track_pending_o),
+      .stored_i        (u_inv.stored_o)
     );
   end
 

@@ -40,10 +40,10 @@ module ttc_uniform_check
   input  vec_t       [TtcCfg.NumVcu-1:0][NumSrc-1:0] load_data_i,
 
   // Stored value of the tracked register: its U bit, whether a write of it
-  // is in flight, and the subarray commands
+  // is in flight, and quad 0 as the register file holds it
   input  logic                                   track_u_i,
   input  logic                                   track_pending_i,
-  input  ttc_sub_cmd_t [TtcCfg.NumBanks-1:0][TtcCfg.NumQuads-1:0] sub_cmd_i
+  input  quad_data_t                             stored_i
 );
 
   localparam int unsigned NumLanes  = TtcCfg.NumLanes;
@@ -53,31 +53,12 @@ module ttc_uniform_check
   // Stored value
   // ==========================================================================
 
-  // Quad 0 of the tracked register, as written by the subarray commands
-  bank_t        track_bank;
-  row_t         track_row;
-  ttc_sub_cmd_t track_cmd;
-  quad_data_t   stored_q;
-  logic         stored_equal;
-
-  assign track_bank = ttc_formal_pkg::home_bank(track_warp_i, track_reg_i);
-  assign track_row  = ttc_formal_pkg::home_row(track_warp_i, track_reg_i);
-  assign track_cmd  = sub_cmd_i[track_bank][0];
-
-  always_ff @(posedge clk_i) begin
-    if (track_cmd.en && track_cmd.we && track_cmd.addr == track_row) begin
-      for (int unsigned l = 0; l < QuadLanes; l++) begin
-        if (track_cmd.lane_we[l]) begin
-          stored_q[l] <= track_cmd.wdata[l];
-        end
-      end
-    end
-  end
+  logic stored_equal;
 
   always_comb begin
     stored_equal = 1'b1;
     for (int unsigned l = 1; l < QuadLanes; l++) begin
-      stored_equal = stored_equal && stored_q[l] == stored_q[0];
+      stored_equal = stored_equal && stored_i[l] == stored_i[0];
     end
   end
 

@@ -113,21 +113,79 @@ module ttc_uniform_formal
     assign pend[NumVcu+c]    = u_bench.dut.u_collect.g_scu[c].u_scu.pend_q;
   end
 
-  // U bit of the tracked register, and its write in flight from issue, as
-  // the scoreboard holds them
-  logic track_u;
-  logic track_pending;
+  // Results of the tracked register in the scalar pipeline model and owed
+  // by the execution neighbours
+  logic [3:0]                          outside;
+  logic [NumSpipes-1:0][3:0]           in_pipe;
 
-  always_comb begin
-    track_u       = u_bench.dut.u_scoreboard.uniform_q[track_warp_q][track_reg_q];
-    track_pending = u_bench.dut.u_scoreboard.write_q[track_warp_q][track_reg_q];
-    for (int unsigned k = 0; k < NumIssue; k++) begin
-      track_pending = track_pending || (u_bench.dut.u_scoreboard.rec_valid_q[k]
-                                        && u_bench.dut.u_scoreboard.rec_q[k].dst_valid
-                                        && u_bench.dut.u_scoreboard.rec_q[k].warp == track_warp_q
-                                        && u_bench.dut.u_scoreboard.rec_q[k].dst == track_reg_q);
+  for (genvar p = 0; p < NumSpipes; p++) begin : g_pipe
+    always_comb begin
+      in_pipe[p] = '0;
+      for (int unsigned k = 0; k < 4; k++) begin
+        if (u_bench.dut.g_spipe[p].u_spipe.valid_q[k]
+            && u_bench.dut.g_spipe[p].u_spipe.tag_q[k].warp == track_warp_q
+            && u_bench.dut.g_spipe[p].u_spipe.tag_q[k].dst == track_reg_q) begin
+          in_pipe[p] = in_pipe[p] + 4'd1;
+        end
+      end
     end
   end
+
+  always_comb begin
+    outside = 4'(u_bench.u_env.g_results.owed_q[track_warp_q][track_reg_q]);
+    for (int unsigned p = 0; p < NumSpipes; p++) begin
+      outside = outside + in_pipe[p];
+    end
+  end
+
+  // Grants cover requested quads only and give each subarray to one
+  // requester, as the grant proof shows on the arbiter
+  ttc_grant_rules #(
+    .Assume (1'b0)
+  ) u_grant_rules (
+    .clk_i        (clk_i),
+    .rst_ni       (u_bench.dut.rst_n),
+    .rreq_valid_i (u_bench.dut.rreq_valid),
+    .rreq_i       (u_bench.dut.rreq),
+    .rgnt_i       (u_bench.dut.rgnt),
+    .wreq_valid_i (u_bench.dut.wreq_valid),
+    .wreq_i       (u_bench.dut.wreq),
+    .wgnt_i       (u_bench.dut.wgnt)
+  );
+
+  // Every scalar result queue entry is a credit of the collectors, in use
+  // from the scalar request to the return of the credit
+  for (genvar p = 0; p < NumSpipes; p++) begin : g_credit
+    logic [4:0] held;
+
+    always_comb begin
+      held = 5'(u_bench.dut.u_collect.credit_q[p]) + 5'(u_bench.dut.u_collect.sreq_valid_q[p])
+           + 5'(u_bench.dut.u_wb.g_spipe[p].u_queue.count_q) + 5'(u_bench.dut.u_wb.credit_q[p]);
+      for (int unsigned k = 0; k < 4; k++) begin
+        held = held + 5'(u_bench.dut.g_spipe[p].u_spipe.valid_q[k]);
+      end
+    end
+
+    a_credits : assert property (@(posedge clk_i) disable iff (!u_bench.dut.rst_n)
+      held == 5'(TtcCfg.SpipeQueueDepth));
+  end
+
+  // The harness counts at most to its last start step
+  a_env_step : assert property (@(posedge clk_i) disable iff (!u_bench.dut.rst_n)
+    u_bench.u_env.step_q <= 2'd2);
+
+  // Invariants across the units, inside the block
+  bind ttc_top ttc_uniform_inv u_uniform_inv (
+    .clk_i           (clk_i),
+    .rst_ni          (rst_n),
+    .track_warp_i    (ttc_uniform_formal.track_warp_q),
+    .track_reg_i     (ttc_uniform_formal.track_reg_q),
+    .outside_known_i (1'b1),
+    .outside_i       (ttc_uniform_formal.outside),
+    .stored_o        (),
+    .track_u_o       (),
+    .track_pending_o ()
+  );
 
   // ==========================================================================
   // Checker
@@ -149,9 +207,9 @@ module ttc_uniform_formal
     .rdata_i      (u_bench.dut.rdata),
     .load_i          (load),
     .load_data_i     (load_data),
-    .track_u_i       (track_u),
-    .track_pending_i (track_pending),
-    .sub_cmd_i       (u_bench.dut.sub_cmd)
+    .track_u_i       (u_bench.dut.u_uniform_inv.track_u_o),
+    .track_pending_i (u_bench.dut.u_uniform_inv.track_pending_o),
+    .stored_i        (u_bench.dut.u_uniform_inv.stored_o)
   );
 
   // ==========================================================================
@@ -168,7 +226,8 @@ module ttc_uniform_formal
                       || u_check.g_coll[c].g_src[2].capture;
   end
 
-  c_stored : cover property (@(posedge clk_i) track_u && !track_pending);
+  c_stored : cover property (@(posedge clk_i) u_bench.dut.u_uniform_inv.track_u_o
+                                              && !u_bench.dut.u_uniform_inv.track_pending_o);
   c_vector : cover property (@(posedge clk_i) captured[NumVcu-1:0] != '0);
   c_scalar : cover property (@(posedge clk_i) captured[NumColl-1:NumVcu] != '0);
 

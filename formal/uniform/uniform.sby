@@ -1,28 +1,28 @@
-# Bounded proof from reset. The depth counts steps from 0, so a depth of 13
-# checks steps 0 to 12. A U bit is first set, and the stored value first
-# checked, at step 11. The cover task shows the first capture of a U source,
-# by a vector and by a scalar collector, at step 13, one step beyond the
-# proof: a depth of 14 did not finish within 15 minutes.
+# Unbounded proof of the U property by k-induction, in its stored and its
+# capture form, with the invariants between units that ttc_uniform_inv and
+# the unit assertion sections state. The cover task shows that the
+# properties are not vacuous.
 
 [tasks]
-bmc
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 13
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 14
 
 [engines]
-bmc: smtbmc --nopresat boolector
+prove: smtbmc bitwuzla
 cover: smtbmc boolector
 
 [script]
-!grep -v '/ttc_spipe\.sv$' rtl/ttc_full.f > rtl_proof.f
-read_slang -D TTC_CFG_SMALL -D FORMAL --top ttc_uniform_formal -f rtl_proof.f common/ttc_formal_pkg.sv common/ttc_spipe_free.sv common/ttc_formal_env.sv common/ttc_grant_rules.sv common/ttc_formal_bench.sv common/ttc_uniform_check.sv ttc_uniform_formal.sv
+!grep -v -E '/ttc_(spipe|collect|collect_age|collect_oldest|collect_rr|vcu|scu)\.sv$' rtl/ttc_full.f > rtl_proof.f
+read_slang -D TTC_CFG_SMALL -D FORMAL -I rtl --top ttc_uniform_formal -f rtl_proof.f ttc_uniform_units.sv common/ttc_formal_pkg.sv common/ttc_spipe_free.sv common/ttc_formal_env.sv common/ttc_grant_rules.sv common/ttc_formal_bench.sv common/ttc_uniform_check.sv common/ttc_uniform_inv.sv ttc_uniform_formal.sv
 cutpoint w:u_bench.dut.rst_n
 prep -top ttc_uniform_formal
+memory_map -rom-only
 setundef -undriven -anyseq
 opt_clean
 bmuxmap
@@ -40,3 +40,4 @@ opt_clean -purge
 rtl ../../rtl
 common ../common
 ttc_uniform_formal.sv
+ttc_uniform_units.sv
