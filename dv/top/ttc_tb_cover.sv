@@ -48,6 +48,7 @@ module ttc_tb_cover
 
   // Scalar pipelines and writeback
   input logic          [NumSpipes-1:0]      sreq_valid,
+  input logic          [NumSpipes-1:0]      spipe_idle,
   input ttc_sreq_t     [NumSpipes-1:0]      sreq,
   input logic          [NumWrSources-1:0]   wb_take,
   input lane_mask_t    [NumWrSources-1:0]   wb_head_mask,
@@ -673,28 +674,30 @@ module ttc_tb_cover
 
   // Reset under traffic, and traffic in the first cycle after reset
   logic busy_q;
-  logic expansion_q;
+  logic [2:0] expansion_q;
   logic vector_full_q;
   logic queued_q;
   logic scalar_busy_q;
   logic rst_n_q;
 
+  // An expansion is in flight from its quad-0 read request until the write
+  // two cycles after the read, so the last three cycles are kept.
   always_ff @(posedge clk_i) begin
     logic expansion_now;
     expansion_now = 1'b0;
     for (int unsigned w = 0; w < NumWrReq; w++) expansion_now |= wreq_valid[w] && wreq[w].exp_read;
     busy_q        <= !block_idle;
-    expansion_q   <= expansion_now;
+    expansion_q   <= {expansion_q[1:0], expansion_now};
     vector_full_q <= !vcu_free_alu;
     queued_q      <= wb_valid_i != '0 || !(&wb_ready_o);
-    scalar_busy_q <= !scu_free || sreq_valid != '0;
+    scalar_busy_q <= !scu_free || sreq_valid != '0 || !(&spipe_idle);
     rst_n_q       <= rst_n;
   end
 
   always @(negedge rst_ni) begin
     if (rst_n_q) begin
       reset_cov.sample(busy_q ? 1 : 0);
-      if (expansion_q) reset_cov.sample(2);
+      if (expansion_q != '0) reset_cov.sample(2);
       if (vector_full_q) reset_cov.sample(3);
       if (queued_q) reset_cov.sample(4);
       if (scalar_busy_q) reset_cov.sample(5);
@@ -749,6 +752,7 @@ bind ttc_top ttc_tb_cover u_cover (
   .wgnt           (wgnt),
   .sreq_valid     (sreq_valid),
   .sreq           (sreq),
+  .spipe_idle     (spipe_idle),
   .wb_take        (u_wb.take),
   .wb_head_mask   (u_wb.head_mask),
   .wb_head_equal  (u_wb.head_equal),
