@@ -13,7 +13,9 @@ pnr: $(addprefix pnr-,$(PNR_RUNS))
 	$(MAKE) --no-print-directory pnr-report
 
 pnr-report:
-	$(PYTHON) tools/pnr_report.py --build $(BUILD) $(PNR_RUNS) | tee $(BUILD)/pnr/report.txt
+	@mkdir -p $(BUILD)/pnr
+	@$(PYTHON) tools/pnr_report.py --build $(BUILD) $(PNR_RUNS) > $(BUILD)/pnr/report.txt; \
+	  status=$$?; cat $(BUILD)/pnr/report.txt; exit $$status
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@mkdir -p $(BUILD)/pnr
