@@ -3,6 +3,9 @@
 # Lint, tests, elaboration checks and synthesis
 # ============================================================================
 
+# The included fragments define rules of their own, so the default is set here
+.DEFAULT_GOAL := all
+
 include tools/tools.mk
 include dv/mutants/mutants.mk
 include tools/netlist.mk
