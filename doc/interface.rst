@@ -657,23 +657,24 @@ issue.
 
 The writeback unit returns a scalar pipeline credit at the latest in the 90th
 consecutive cycle in which that pipeline has none. A credit returns in the
-cycle after a result leaves the pipeline's queue for its write lane, which it
-does as soon as the lane is free. While the pipeline has no credit the queue
-holds a result, because the pipeline, its request and a returning credit
-account for at most 6 of the 8 credits. A partial-mask result to a U register
-holds the lane longest. Taken in cycle 0, its expansion read is granted by
-cycle 45, the merge follows in cycle 46, and its write is granted by cycle 91,
-when the next result is taken. The credit returned in cycle 1 is spent in
-cycle 2 at the earliest, so the pipeline has none from cycle 3 to cycle 92,
-in which the next credit returns. The delay holds at both configurations and
+cycle after a result leaves the pipeline's queue, and a result leaves in the
+cycle in which the previous result of that pipeline is granted its last
+write, or at once if that one is done. While the pipeline has no credit the
+queue holds a result, because the pipeline, its request and a returning
+credit account for at most 6 of the 8 credits. A partial-mask result to a U
+register keeps the next result waiting longest. Taken in cycle 0, its
+expansion read is granted by cycle 45, the merge follows in cycle 46, and its
+write is granted by cycle 91, when the next result leaves the queue. The
+credit returned in cycle 1 is spent in cycle 2 at the earliest, so the
+pipeline has none from cycle 3 to cycle 92, in which the next credit returns. The delay holds at both configurations and
 is proved and reached on the writeback unit at the small configuration by
 ``make formal-credit``.
 
 Dispatch is bounded in turn. While every dispatch port is ready, every
 instruction that does not retire at issue is dispatched at most 414 cycles
-after its issue, and a vector instruction at most 72 cycles after it. Every source read is captured by
-cycle 50 (the request in cycle 1, at most 48 refused cycles, the grant and the
-capture). A vector collector then waits at most 18 cycles for its release,
+after its issue, and a vector instruction at most 72 cycles after it. Every
+source read is captured by cycle 50 (the request in cycle 1, at most 48
+refused cycles, the grant and the capture). A vector collector then waits at most 18 cycles for its release,
 because every cycle of waiting lowers a count that starts at no more than 18
 (two for each of the other 7 vector collectors ahead of it in the release round
 robin, and one for each of the 4 scalar collectors that still owe a release,
