@@ -29,12 +29,16 @@ CI_UNITS    := frontend collect arb spipe wb
 
 all: lint test elab
 
+# Every test and proof writes its own log, so they run side by side
+CI_JOBS     ?= $(shell nproc)
+
 ci:
 	$(MAKE) lint
-	$(MAKE) test
+	$(MAKE) -j$(CI_JOBS) test
 	$(MAKE) elab
 	$(MAKE) mutants-ci UNITS="$(CI_UNITS)"
-	$(MAKE) coverage
+	$(MAKE) coverage COV_JOBS=$(CI_JOBS)
+	$(MAKE) -j$(CI_JOBS) formal SBY="sby -j 2"
 
 # ============================================================================
 # Lint
