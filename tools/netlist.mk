@@ -33,10 +33,14 @@ EQUIV_ALLOW_SYNTH ?=
 EQUIV_RUNS        := $(shell sed -n 's/^ifeq (\$$(PNR_RUN),\(.*\))$$/\1/p' syn/config.mk 2>/dev/null)
 EQUIV_ROUTED      := $(addprefix equiv-run-,$(EQUIV_RUNS))
 
+# Runs whose top holds the reset synchronizer prove without the control rule
+# (see equiv-small-top below).
+EQUIV_TOP_RUNS    ?= top_small
+
 $(EQUIV_ROUTED): equiv-run-%:
 	@mkdir -p $(EQUIV_BUILD)
 	$(EQUIV_RUN) --name run-$* --kind routed --pnr-run $* --pnr-dir $(PNR_DIR) \
-	  --pnr-synth-tcl $(PNR_SYNTH_TCL) \
+	  --pnr-synth-tcl $(PNR_SYNTH_TCL) $(if $(filter $*,$(EQUIV_TOP_RUNS)),--job-line 'control_rule: off') \
 	  $(if $(EQUIV_ALLOW_SYNTH),--allow-synth) --work $(EQUIV_BUILD)/run-$*
 
 # equiv-synth proves netlists synthesized here: every unit at full size with
@@ -71,7 +75,7 @@ define equiv_all
 	@test -n "$(1)" || { echo "FAIL equiv: no cases (is syn/config.mk there?)"; exit 1; }
 	-@$(MAKE) --no-print-directory -k -j$(EQUIV_JOBS) EQUIV_RESULTS=$(2) $(1)
 	@echo "equivalence results:"
-	@cut -f1-7 $(2) | column -t -s "$$(printf '\t')"
+	@cut -f1-8 $(2) | column -t -s "$$(printf '\t')"
 	@test "$$(cut -f1 $(2) | sort -u | wc -l)" = "$(words $(1))" \
 	  || { echo "FAIL equiv: $(words $(1)) cases, $$(wc -l < $(2)) results"; exit 1; }
 	@! cut -f5 $(2) | grep -qv '^proved$$' \
@@ -91,47 +95,64 @@ equiv-synth:
 
 # The full-size netlist of make synth, with the platform's cell models and
 # the project's model of the RAM macro. Timing checks are off, so the run is
-# zero delay and every flop starts unknown.
+# zero delay and every flop starts unknown. gate-routed runs the same two
+# tests on the routed netlist of the small top level (layout run top_small).
 GATE_NETLIST ?= $(BUILD)/synth/ttc_top.v
+GATE_DEFINES ?=
+GATE_NAME    ?= gate
+GATE_ROUTED  ?= $(PNR_DIR)/top_small/final/ttc_top.v
 GATE_CELLS    = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
                   asap7sc7p5t_AO_RVT_TT_201020.v asap7sc7p5t_INVBUF_RVT_TT_201020.v \
                   asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
                   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 
-run_gate_sim = $(SIMULATOR) sim -f $(1) $(GATE_NETLIST) $(GATE_CELLS) -nospecify \
+run_gate_sim = $(SIMULATOR) sim $(GATE_DEFINES) -f $(1) $(GATE_NETLIST) $(GATE_CELLS) -nospecify \
                --top $(2) --seed $(3) $(4)
 
-$(GATE_NETLIST):
+.PHONY: gate-routed
+
+$(BUILD)/synth/ttc_top.v:
 	$(MAKE) synth
 
 gate-sim: $(GATE_NETLIST)
-	$(call sim_test,gate-random,dv/gate/gate_top.f dv/model/ttc_fp.c,tb_top,$(SEED),+test=random +seed=$(SEED),,run_gate_sim)
+	$(call sim_test,$(GATE_NAME)-random,dv/gate/gate_top.f dv/model/ttc_fp.c,tb_top,$(SEED),+test=random +seed=$(SEED),,run_gate_sim)
 
 gate-reset: $(GATE_NETLIST)
-	$(call sim_test,gate-reset,dv/gate/gate_reset.f,tb_gate_reset,$(SEED),,PASS gate reset,run_gate_sim)
+	$(call sim_test,$(GATE_NAME)-reset,dv/gate/gate_reset.f,tb_gate_reset,$(SEED),,PASS gate reset,run_gate_sim)
+
+gate-routed:
+	@test -f $(GATE_ROUTED) || { echo "FAIL gate-routed: no routed netlist $(GATE_ROUTED)"; exit 1; }
+	$(MAKE) --no-print-directory gate-sim gate-reset GATE_NETLIST=$(GATE_ROUTED) \
+	  GATE_DEFINES=+define+TTC_CFG_SMALL GATE_NAME=gate-routed
 
 # ============================================================================
 # Planted fault
 # ============================================================================
 
-# A deliberate test bug: one AND2 of the status registers' netlist becomes an
-# OR2 in a copy, and the check must find the difference. Any other outcome,
-# a pass or no answer among them, fails this target.
-FAULT_UNIT  := csr
-FAULT_BUILD  = $(EQUIV_BUILD)/fault-$(FAULT_UNIT)
+# A deliberate test bug: in a copy of the routed netlist of one layout run,
+# one AND2 becomes an OR2, and make equiv on that copy must find the
+# difference (exit 1 of the checker). A pass, no answer or a missing run
+# fails this target.
+FAULT_RUN   ?= spipe
+FAULT_BUILD  = $(NETLIST_BUILD)/fault
+FAULT_PNR    = $(FAULT_BUILD)/pnr/$(FAULT_RUN)
+FAULT_VARS   = objects/asap7/$(FAULT_RUN)/base
+FAULT_SYNTH  = results/asap7/$(FAULT_RUN)/base
 
 equiv-fault:
-	@mkdir -p $(EQUIV_BUILD)
-	@test -f $(EQUIV_BUILD)/full-$(FAULT_UNIT)/in/net.v \
-	  || $(MAKE) --no-print-directory equiv-full-$(subst _,-,$(FAULT_UNIT))
-	@mkdir -p $(NETLIST_BUILD)/fault
-	$(PYTHON) tools/fault.py --netlist $(EQUIV_BUILD)/full-$(FAULT_UNIT)/in/net.v \
-	  --out $(NETLIST_BUILD)/fault/net.v --from-cell AND2x2_ASAP7_75t_R --to-cell OR2x2_ASAP7_75t_R
-	@rm -f $(NETLIST_BUILD)/fault/results.tsv
-	-$(PYTHON) tools/equiv.py --results $(NETLIST_BUILD)/fault/results.tsv --budget $(EQUIV_BUDGET) \
-	  --threads $(EQUIV_THREADS) --name fault-$(FAULT_UNIT) --kind planted --top ttc_$(FAULT_UNIT) \
-	  --filelist rtl/ttc_full.f --define TTC_ASAP7_MACROS --netlist $(NETLIST_BUILD)/fault/net.v \
-	  --hints $(EQUIV_BUILD)/full-$(FAULT_UNIT)/in/st --work $(FAULT_BUILD)
-	@cut -f5,6 $(NETLIST_BUILD)/fault/results.tsv | grep -q '^FAILED (exit 1)' \
-	  || { echo "FAIL equiv-fault: the planted fault was not found"; exit 1; }
-	@echo "PASS equiv-fault: the planted fault was found"
+	@rm -rf $(FAULT_BUILD)
+	@mkdir -p $(FAULT_PNR)/final $(FAULT_PNR)/$(FAULT_VARS) $(FAULT_PNR)/$(FAULT_SYNTH)
+	@ls $(PNR_DIR)/$(FAULT_RUN)/final/*.v > /dev/null \
+	  || { echo "FAIL equiv-fault: run $(FAULT_RUN) has no routed netlist"; exit 1; }
+	cp $(PNR_DIR)/$(FAULT_RUN)/$(FAULT_VARS)/vars.sh $(FAULT_PNR)/$(FAULT_VARS)/
+	cp $(PNR_DIR)/$(FAULT_RUN)/$(FAULT_SYNTH)/1_2_yosys.v $(FAULT_PNR)/$(FAULT_SYNTH)/
+	netlist=$$(ls $(PNR_DIR)/$(FAULT_RUN)/final/*.v) && \
+	  $(PYTHON) tools/fault.py --netlist $$netlist --out $(FAULT_PNR)/final/$$(basename $$netlist) \
+	    --from-cell AND2x2_ASAP7_75t_R --to-cell OR2x2_ASAP7_75t_R
+	-$(MAKE) --no-print-directory equiv EQUIV_RUNS=$(FAULT_RUN) PNR_DIR=$(FAULT_BUILD)/pnr \
+	  EQUIV_BUILD=$(FAULT_BUILD)/equiv > $(FAULT_BUILD)/equiv.log 2>&1
+	@grep -E '^equiv |^  the designs|^(PASS|FAIL) equiv' $(FAULT_BUILD)/equiv.log
+	@grep -q '^FAIL equiv: not every netlist was proved' $(FAULT_BUILD)/equiv.log \
+	  && cut -f5 $(FAULT_BUILD)/equiv/routed.tsv | grep -qx 'FAILED (exit 1)' \
+	  || { echo "FAIL equiv-fault: make equiv did not find the planted fault"; exit 1; }
+	@echo "PASS equiv-fault: make equiv found the planted fault"

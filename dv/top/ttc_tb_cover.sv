@@ -22,6 +22,7 @@ module ttc_tb_cover
   input warp_t                              launch_warp_i,
   input logic                               launch_ok,
   input logic          [TtcCfg.NumWarps-1:0] bar_release_i,
+  input logic          [TtcCfg.NumWarps-1:0] release_bad,
   input logic          [TtcCfg.NumWarps-1:0] bar_arrive_o,
   input logic          [TtcCfg.NumWarps-1:0] warp_done_o,
   input logic          [TtcCfg.NumWarps-1:0] head_flush,
@@ -47,6 +48,7 @@ module ttc_tb_cover
 
   // Scalar pipelines and writeback
   input logic          [NumSpipes-1:0]      sreq_valid,
+  input logic          [NumSpipes-1:0]      spipe_idle,
   input ttc_sreq_t     [NumSpipes-1:0]      sreq,
   input logic          [NumWrSources-1:0]   wb_take,
   input lane_mask_t    [NumWrSources-1:0]   wb_head_mask,
@@ -657,7 +659,7 @@ module ttc_tb_cover
       end
       if ((bar_arrive_o & ~arrive_q) != '0) warp_cov.sample(3);
       if ((bar_release_i & bar_arrive_o) != '0) warp_cov.sample(4);
-      if ((bar_release_i & ~bar_arrive_o & ~arrive_q) != '0) warp_cov.sample(5);
+      if ((bar_release_i & ~bar_arrive_o & ~release_bad) != '0) warp_cov.sample(5);
       for (int unsigned k = 0; k < 2; k++) begin
         if (dec_valid_i[k] && slot_known[k] && slot_live[k] && head_flush[dec_slot_i[k].warp]) begin
           warp_cov.sample(6);
@@ -672,28 +674,30 @@ module ttc_tb_cover
 
   // Reset under traffic, and traffic in the first cycle after reset
   logic busy_q;
-  logic expansion_q;
+  logic [2:0] expansion_q;
   logic vector_full_q;
   logic queued_q;
   logic scalar_busy_q;
   logic rst_n_q;
 
+  // An expansion is in flight from its quad-0 read request until the write
+  // two cycles after the read, so the last three cycles are kept.
   always_ff @(posedge clk_i) begin
     logic expansion_now;
     expansion_now = 1'b0;
     for (int unsigned w = 0; w < NumWrReq; w++) expansion_now |= wreq_valid[w] && wreq[w].exp_read;
     busy_q        <= !block_idle;
-    expansion_q   <= expansion_now;
+    expansion_q   <= {expansion_q[1:0], expansion_now};
     vector_full_q <= !vcu_free_alu;
     queued_q      <= wb_valid_i != '0 || !(&wb_ready_o);
-    scalar_busy_q <= !scu_free || sreq_valid != '0;
+    scalar_busy_q <= !scu_free || sreq_valid != '0 || !(&spipe_idle);
     rst_n_q       <= rst_n;
   end
 
   always @(negedge rst_ni) begin
     if (rst_n_q) begin
       reset_cov.sample(busy_q ? 1 : 0);
-      if (expansion_q) reset_cov.sample(2);
+      if (expansion_q != '0) reset_cov.sample(2);
       if (vector_full_q) reset_cov.sample(3);
       if (queued_q) reset_cov.sample(4);
       if (scalar_busy_q) reset_cov.sample(5);
@@ -727,6 +731,7 @@ bind ttc_top ttc_tb_cover u_cover (
   .launch_warp_i  (launch_warp_i),
   .launch_ok      (u_warp_sched.launch_ok),
   .bar_release_i  (bar_release_i),
+  .release_bad    (u_warp_sched.release_bad),
   .bar_arrive_o   (bar_arrive_o),
   .warp_done_o    (warp_done_o),
   .head_flush     (head_flush),
@@ -747,6 +752,7 @@ bind ttc_top ttc_tb_cover u_cover (
   .wgnt           (wgnt),
   .sreq_valid     (sreq_valid),
   .sreq           (sreq),
+  .spipe_idle     (spipe_idle),
   .wb_take        (u_wb.take),
   .wb_head_mask   (u_wb.head_mask),
   .wb_head_equal  (u_wb.head_equal),
