@@ -45,8 +45,10 @@ module ttc_uniform_inv
   localparam logic [1:0] WarpFree = 2'd0;
 
   // Write lane states
-  localparam logic [2:0] LaneIdle  = 3'b000;
-  localparam logic [2:0] LaneWrite = 3'b001;
+  localparam logic [2:0] LaneIdle     = 3'b000;
+  localparam logic [2:0] LaneWrite    = 3'b001;
+  localparam logic [2:0] LaneExpRead  = 3'b011;
+  localparam logic [2:0] LaneExpMerge = 3'b100;
 
   function automatic logic lanes_equal(quad_data_t data);
     logic equal;
@@ -361,6 +363,23 @@ module ttc_uniform_inv
 
     a_done_written : assert property (@(posedge clk_i) disable iff (!rst_ni)
       !(done_track[i] && u_wb.g_lane[i].u_lane.done_q.uniform) || lanes_equal(stored_o));
+  end
+
+  // An expansion belongs to a U register, and merges the value that quad 0
+  // holds
+  for (genvar i = 0; i < NumWrSources; i++) begin : g_assert_expansion
+    logic expanding;
+    logic merging;
+
+    assign expanding = lane_track[i] && (u_wb.g_lane[i].u_lane.state_q == LaneExpRead
+                                         || u_wb.g_lane[i].u_lane.state_q == LaneExpMerge);
+    assign merging   = lane_track[i] && u_wb.g_lane[i].u_lane.state_q == LaneExpMerge;
+
+    a_expansion_u : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !expanding || (track_u && lanes_equal(stored_o)));
+
+    a_expansion_word : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !merging || u_wb.g_lane[i].u_lane.merge_word_o == stored_o[0]);
   end
 
   // A source that reads the register under U finds U set, no write in

@@ -1,21 +1,26 @@
 # Unbounded proof of the U property by k-induction, in its stored and its
 # capture form, with the invariants between units that ttc_uniform_inv and
 # the unit assertion sections state. The cover task shows that the
-# properties are not vacuous.
+# properties are not vacuous. The bmc task, a bounded run from reset, finds
+# the step at which a planted fault first breaks a property.
 
 [tasks]
 prove
 cover
+bmc
 
 [options]
 prove: mode prove
 prove: depth 2
 cover: mode cover
 cover: depth 14
+bmc: mode bmc
+bmc: depth 14
 
 [engines]
 prove: smtbmc bitwuzla
 cover: smtbmc boolector
+bmc: smtbmc yices
 
 [script]
 !grep -v -E '/ttc_(spipe|collect|collect_age|collect_oldest|collect_rr|vcu|scu)\.sv$' rtl/ttc_full.f > rtl_proof.f
