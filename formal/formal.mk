@@ -11,7 +11,7 @@
 
 SBY           ?= sby
 FORMAL_BUILD   = $(abspath $(or $(BUILD),build))/formal
-FORMAL_PROOFS := arb grant hazard dispatch uniform
+FORMAL_PROOFS := arb grant hazard dispatch uniform credit
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -38,7 +38,7 @@ formal-grant:
 
 # No RAW, WAR or WAW violation on any register
 formal-hazard:
-	$(call formal_run,hazard,hazard,raw war waw own cover)
+	$(call formal_run,hazard,hazard,prove cover)
 
 # Every issued instruction dispatched exactly once, and within a bound
 formal-dispatch:
@@ -57,3 +57,12 @@ formal-uniform:
 .PHONY: formal-uniform-faults
 formal-uniform-faults:
 	formal/uniform/faults.sh $(FORMAL_BUILD)/uniform_faults
+
+# Scalar credit returned by the writeback unit within a bound
+formal-credit:
+	$(call formal_run,credit,credit,prove cover)
+
+# Planted faults of the credit proof, each on its own copy of the RTL
+.PHONY: formal-credit-faults
+formal-credit-faults:
+	formal/credit/faults.sh $(FORMAL_BUILD)
