@@ -346,7 +346,7 @@ Configuration                    Lines                     Branches             
 Unit tests, full size            1,491 of 1,491 (100.0%)   575 of 577 (99.7%)    make coverage
 Top-level tests, small size      1,487 of 1,498 (99.3%)    567 of 576 (98.4%)    make coverage
 Both, the checked figure         1,503 of 1,503 (100.0%)   577 of 579 (99.7%)    make coverage
-Corner-case and rate, full size  1,473 of 1,474 (99.9%)    568 of 572 (99.3%)    make coverage-top-full
+Corner-case and rate, full size  1,497 of 1,498 (99.9%)    572 of 576 (99.3%)    make coverage-top-full
 ===============================  ========================  ====================  ======================
 
 From a fresh clone with an empty home folder, ``make coverage`` took 7 minutes
@@ -426,9 +426,9 @@ cg_first_cycle  First cycle after every reset   Decode slot, launch, writeback, 
 8.4 Cover Points Not Reached
 ----------------------------
 
-The small-size run of ``make coverage`` hits 382 of 407 bins. The full-size run
+The small-size run of ``make coverage`` hits 383 of 407 bins. The full-size run
 of Section 8.5 hits 439 of 469 (the full size has 16 subarrays against 8), and
-the two together hit 464 of 469. The bins that neither run reaches are listed
+the two together hit 465 of 469. The bins that neither run reaches are listed
 in the following table with the reason.
 
 ========================================  ====================================================
@@ -454,9 +454,6 @@ cg_reset.cp_state (expansion)             Not shown. test-top-reset-traffic coun
                                           such resets fell within three cycles after a quad-0
                                           read request, so the reset lands before the
                                           expansion starts
-cg_reset.cp_state (scalar_busy)           Not reached. No reset of any run fell while a scalar
-                                          pipeline held work or every scalar collector was
-                                          busy, and no test aims at it
 ========================================  ====================================================
 
 8.5 Corner-Case and Rate Tests at the Full Size
@@ -464,9 +461,9 @@ cg_reset.cp_state (scalar_busy)           Not reached. No reset of any run fell 
 
 ``make coverage-top-full`` builds the top-level testbench at the full size and
 runs the six corner-case and rate tests and test-top-scalar-rate in Verilator,
-outside CI. It took 14 minutes 56 seconds of wall time with two jobs, of which
+outside CI. It took 11 minutes 58 seconds of wall time with two jobs, of which
 about five for the build. Every run passed, with the same counts and rates as
-in the simulator: the peak-rate window held 1,024 of 1,024 cycles with both
+in the simulator. The peak-rate window held 1,024 of 1,024 cycles with both
 slots issuing, each of the four reader cases of test-top-expand-reader was
 reached 31 to 34 times, and test-top-reset-traffic counted each of its three
 reset cases three times (but see Section 8.4 on the reset during an expansion).
@@ -483,7 +480,7 @@ size with the seven tests of Section 8.5 build and pass in Verilator 5.052. No
 change to the testbenches was needed for this beyond the one the corner-case
 tests were written with. Verilator stops a run at its first ``$error``, where
 the simulator counts on, so a failing run in Verilator shows its first error
-only. At the full size the top-level testbench runs at about 60 to 110 cycles a
+only. At the full size the top-level testbench runs at about 70 to 150 cycles a
 second in the unoptimized coverage build.
 
 10. Not Run
