@@ -319,9 +319,11 @@ top-level testbench at the small size in Verilator, runs them with seed 1, and
 reads Verilator's coverage files with ``dv/coverage/report.py``. The top-level
 build runs every top-level test that passes at the small size: apb, random,
 errors, reset, zero_mask, mem_order, compress, readers, exit_slots,
-launch_release, quad0, hazards and simd_ports. The rate and corner-case tests
-need the 32 warps of the full size and run in Verilator only in the separate
-full-size run of Section 8.5.
+launch_release, quad0, hazards and simd_ports, and the random, errors and reset
+tests again with seeds 2 to 8. The rate and corner-case tests need the 32 warps
+of the full size and run in Verilator only in the separate full-size run of
+Section 8.5. The coverage builds leave out the checkers of the proofs, which
+the simulator's top-level runs bind in.
 
 Only the RTL is measured, because ``dv/coverage/scope.vlt`` turns coverage off
 in the testbench files. A line counts as hit when a statement on it ran. A
@@ -495,6 +497,9 @@ The following were not run for this plan.
   the simulator, which Verilator sets up in another way.
 - Expression and toggle coverage, and line coverage of continuous assignments
   and package functions, which Verilator does not measure with line coverage.
+- The checkers of the proofs (``dv/top/formal_bind.f``) in the Verilator
+  builds. With them bound in, the errors test at the small size stopped at
+  the ``a_places`` assertion of ``ttc_uniform_inv`` in both simulators.
 - Functional coverage in the simulator. The covergroups are compiled and
   sampled in every simulator run, but only Verilator's coverage files are
   read.
