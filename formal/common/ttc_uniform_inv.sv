@@ -254,7 +254,13 @@ module ttc_uniform_inv
       in_lane = in_lane + count_t'(lane_busy[i] && lane_track[i]);
       in_done = in_done + count_t'(done_track[i]);
     end
-    places = in_collect + in_sreq + in_result_queue + in_port_queue + in_lane + in_done;
+    places = in_collect + in_sreq + in_result_queue + in_lane + in_done;
+
+    // A testbench may offer a result that no instruction owes, to check that
+    // it is dropped, so the one-sided form leaves the port queues out.
+    if (outside_known_i) begin
+      places = places + in_port_queue;
+    end
   end
 
   // ==========================================================================
