@@ -142,7 +142,8 @@ test-spipe: $(SPIPE_VECTORS)
 	  || { echo "FAIL spipe: both subnormal modes must match in full"; exit 1; }
 
 # Top level: directed, random and reset tests
-TOP_FILES  := dv/top/top.f dv/model/ttc_fp.c
+# The proofs' checkers and invariants run in every top-level test
+TOP_FILES  := dv/top/top.f -f dv/top/formal_bind.f dv/model/ttc_fp.c
 TOP_TESTS  := apb random errors reset zero_mask mem_order compress readers \
               scalar_rate exit_slots launch_release quad0 hazards simd_ports
 TOP_TESTS  += peak_rate expand_reader scalar_busy barrier_scalar lane_write reset_traffic
