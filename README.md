@@ -5,6 +5,8 @@
 
 # Titicaca-OC
 
+Version 1.0
+
 Titicaca-OC is the operand collector and scalar issue stage of a 32-warp SIMT
 compute unit. It buffers decoded instructions per warp, checks their hazards,
 reads operands from a 256 KiB banked vector register file and dispatches them to
@@ -56,12 +58,12 @@ The C register header is `sw/ttc_regs.h`.
 | Folder | Contents |
 |---|---|
 | `rtl/` | RTL, `ttc_full.f` and `ttc_small.f` file lists |
-| `dv/` | Unit and top-level testbenches, reference model, traces, mutants |
+| `dv/` | Unit, top-level and gate-level testbenches, reference model, traces, coverage, mutants |
 | `formal/` | SymbiYosys proofs at the small configuration |
-| `syn/` | Timing constraints |
-| `doc/` | Specification, architecture, design review |
+| `syn/` | Timing constraints, layout settings and the arbiter and register file layout harness |
+| `doc/` | Specification, architecture, design review, verification plan |
 | `sw/` | C register header |
-| `tools/` | Commands of the team's simulator and synthesis tools (see `tools/README.rst`) |
+| `tools/` | Commands of the team's simulator, synthesis, layout and equivalence tools (see `tools/README.rst`) |
 
 ## Building and Testing
 
@@ -74,13 +76,23 @@ make ci
 `make ci` runs `make lint` (Verilator `-Wall` and slang, both
 configurations), `make test` (unit and top-level tests, which also print the
 measured targets), `make elab` (structural check of the whole design for
-latches, loops, undriven and multiply driven nets) and the mutants of every
-unit. `make synth` and `make formal` run outside CI.
+latches, loops, undriven and multiply driven nets), the mutants of every unit,
+`make coverage` (line, branch and functional coverage in Verilator, see
+`doc/verification.rst`) and `make formal` (every proof). The proofs' checkers
+are also bound into every top-level test as concurrent assertions.
+
+The release checks run outside CI: `make synth` (full size), `make pnr` (the
+layout runs of `syn/README.rst`, then their report), `make equiv` (every routed
+netlist against its RTL), `make gate-sim` and `make gate-reset` (the full-size
+synthesized netlist in simulation) and `make gate-routed` (the routed small
+top level in simulation).
 
 ## Measured Results
 
 The results below were measured on this repository with the make target named
-in each row. Targets (a) to (c) are the requirements' figures.
+in each row. Targets (a) to (c) are the requirements' figures. Slacks are in
+picoseconds at the ASAP7 WC (slow) and BC (fast) corners, with a 2,500 ps
+clock.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
@@ -89,15 +101,38 @@ in each row. Targets (a) to (c) are the requirements' figures.
 | (b) IPC, hint plus U with compression and overflow forbidden, against scalarization off, five kernels together | 5.6% higher | no more than 5% lower | `make test-top-kernels` |
 | (b) per kernel | -2.7%, +2.5%, +2.1%, +13.8%, +7.8% | no more than 5% lower | `make test-top-kernels` |
 | (c) Scalar pipelines against softfloatpy, 100,000 operand sets per subnormal mode | 100,000 of 100,000 in IEEE and in flush mode | bit for bit | `make test-spipe` |
-| Synthesis, full size, ASAP7 RVT slow corner, 2,500 ps clock | 495,595 cells (61,534 registers, 256 macros), met with 3 ps by the layout estimate | 400 MHz | `make synth` |
+| Peak issue rate, stream of the interface specification (Section 11), 1,024-cycle window | 1,024 of 1,024 cycles with a vector and a scalar issue | one of each in every cycle | `make test-top-peak-rate` |
+| Scalar slot, scalar part of that stream in every warp, overflow forbidden and allowed | 1,024 of 1,024 cycles in each mode | one in every cycle | `make test-top-scalar-rate` |
+| Line coverage of the RTL, full-size unit tests and small-size top-level tests | 100.0% (1,503 of 1,503) | at least 90% | `make coverage` |
+| Branch coverage, same runs | 99.7% (577 of 579) | at least 90% | `make coverage` |
+| Functional cover points | 383 of 407 bins, 465 of 469 with the full-size corner-case run | unreached bins listed with reasons | `make coverage`, `make coverage-top-full` |
+| Bank arbiter, small configuration | single grant, read bound 48 and write bound 44, proved by induction | proved | `make formal-arb` |
+| Grant contract of the arbiter, small configuration | proved by induction | proved | `make formal-grant` |
+| No RAW, WAR or WAW violation, small configuration | proved by induction | proved | `make formal-hazard` |
+| Every issued instruction dispatched exactly once, small configuration | proved by induction | proved | `make formal-dispatch` |
+| Dispatch within a bound, dispatch ports ready, small configuration | 414 cycles from issue (72 for vector work), proved by induction | proved | `make formal-dispatch` |
+| Scalar credit returned by the writeback unit, small configuration | by the 90th cycle without one, proved by induction and reached by a cover | proved | `make formal-credit` |
+| A set U bit gives one value in every lane, stored and capture forms, small configuration | proved by induction | proved | `make formal-uniform` |
+| All proofs side by side | every proof passes in 15.1 min (with other jobs at a load average near 15) | | `make -j3 formal SBY="sby -j 2"` |
 | Mutants | 30 drawn, 29 killed by their unit test, 1 proved equivalent | every mutant killed or proved | `make mutants` |
-| Bank arbiter proofs, small configuration | single grant, read bound 48 and write bound 44 proved by induction | proved | `make formal-arb` |
-| Grant contract of the arbiter, small configuration | proved by induction (19 s) | proved | `make formal-grant` |
-| Top-level ordering, dispatch and U proofs, small configuration | pass to 12 to 16 steps (bounded) | proved | `make formal` |
+| Synthesis, full size, ASAP7 RVT slow corner | 498,334 cells (256 macros), met with 60 ps by the layout estimate | 400 MHz | `make synth` |
+| Layout, 11 unit runs and the small whole block, WC and BC | every net routed, 0 router DRC violations, no negative setup or hold slack in any run | routed, no DRC violation, no negative slack | `make pnr` |
+| Layout of the scalar pipeline, full width | setup +314.4 (WC) and +1075.9 (BC), hold +34.7 and +12.6, 8,879 cells, 1,093 um2 | no negative slack | `make pnr-spipe` |
+| Layout of the bank arbiter, full size | setup +88.6 and +725.0, hold +47.1 and +24.7, 45,318 cells, 4,513 um2 | no negative slack | `make pnr-arb` |
+| Layout of the arbiter and register file with 16 fakeram7_256x32 macros, small size | setup +123.7 and +730.5, hold +36.4 and +22.8, 43,301 cells, 9,249 um2 | no negative slack | `make pnr-arb_vrf` |
+| Layout of the small whole block with 16 macros | setup +359.9 and +897.2, hold +38.2 and +10.9, 124,243 cells, 21,159 um2 | no negative slack | `make pnr-top_small` |
+| Layout of the other units (instruction buffer, warp scheduler, scoreboard, collectors, writeback, registers, counters, reset synchronizer) | worst setup +73.2 (warp scheduler, WC), worst hold +9.7 (instruction buffer, BC) | no negative slack | `make pnr` |
+| Equivalence of every routed netlist against its RTL, 12 layout runs | 12 of 12 proved (replace mode, registers free) | every routed netlist proved | `make equiv` |
+| Equivalence of netlists synthesized here, 11 units at full size with the macros and the small configuration whole | 12 of 12 proved | proved | `make equiv-synth` |
+| Planted fault in a copy of the routed scalar pipeline | found, the check fails (not equivalent) | found | `make equiv-fault` |
+| Gate-level random test, full-size synthesized netlist, seed 1 | pass, 7,334 cycles as in RTL | pass | `make gate-sim` |
+| Reset from unknown values, full-size synthesized netlist | every control output known after reset (1,426 checks) | every control output known | `make gate-reset` |
+| Gate-level random and reset tests, routed small top level | pass, 4,818 cycles as in RTL | pass | `make gate-routed` |
 
 The kernel figures come from the counters read over APB at the end of each
 trace run. IPC is instructions over the cycles of the whole run, including the
-same reset and register setup in every mode. All runs use seed 1.
+same reset and register setup in every mode. All runs use seed 1. The runs of
+each unit and their sizes are listed in `syn/README.rst`.
 
 ## Known Issues
 
@@ -105,31 +140,76 @@ same reset and register setup in every mode. All runs use seed 1.
   alone reaches 20.4%, because few of its instructions have uniform sources.
   The kernels are written as a compiler would emit them, and the target was
   not changed.
-- The synthesis estimate meets 2,500 ps with 3 ps to spare, and synthesis
-  spends any further slack on area. Its timing report before repair, with
-  ideal clocks and wires by fan-out, shows -709 ps on the scalar pipelines'
-  third stage (the wide add with leading-zero anticipation). No place and route
-  run has been made, so the clock is not yet known to close.
-- The top-level proofs at the small configuration are bounded only: ordering
-  (`make formal-hazard`, 12 to 14 steps), exactly-once dispatch
-  (`make formal-dispatch`, 16 steps) and the stored U value
-  (`make formal-uniform`, 13 steps) pass, but unbounded runs did not finish.
-  The capture form of the U property first applies at step 13, so it is
-  checked in simulation only, and dispatch within a bound is not proved. The
-  harness assumptions and what the depths reach are in `formal/README.rst`.
-- The corner cases of the requirements are covered by unit tests and random
-  top-level traffic, and some not as a named top-level test of their own: a
-  partial-mask write to a U register while a collector waits to read it
-  (expansions run in `test-top-compress` and the random tests), all scalar
-  collectors busy in each overflow mode and a barrier released with scalar work
-  still in collectors (`test-frontend-full`), and a single active lane in a quad
-  being written (`test-collect-full`).
-- Place and route (`make pnr`), the equivalence check of netlists against the
-  RTL, and gate-level simulation have not been written or run.
-- Line and branch coverage is not measured in CI. The top-level testbench
-  compiles in Verilator, but the build of the full design takes over ten
-  minutes.
+- The full design is never laid out whole. Paths between units at full size
+  are timed only by the synthesis estimate, which meets the clock by 60 ps.
+  Before repair, its report shows -359 ps from the scoreboard to the collector
+  row registers and -170 ps from the arbiter's read ages to a macro address
+  pin.
+- The scoreboard, collectors, writeback and register file crossbar are laid
+  out at the small size only, so the full-size scoreboard is never placed.
+- Unit layout runs time their ports against fixed budgets (500 ps maximum,
+  50 ps minimum) on a virtual clock that follows the clock tree. The hold
+  uncertainty is 20 ps, against 100 ps for setup, because the hold repair ran
+  out of buffers at 100 ps.
+- The dies of the pin-bound layout runs are sized by their pin count, so their
+  placements are sparse (the arbiter at about 20% use).
+- The DRC count is the router's own. No sign-off DRC or LVS was run on the
+  layouts.
+- The two top-level netlists (the small configuration and the routed small top
+  level) are proved equivalent with the checker's control rule off, because
+  with it on the checker gives no answer on the reset synchronizer's last
+  flop. Glitches on clocks and clears are not checked there. Every unit proof
+  keeps the rule. At full size the design is proved unit by unit, and the
+  flat netlist is not proved whole.
+- The routed equivalence proofs need stage hints from a repeat of each run's
+  synthesis. Without them the routed scalar pipeline gave no answer within
+  900 s.
+- Gate-level runs have zero delay, typical-corner cell models and no SDF, and
+  run one test with one seed. The reset check drives unknown inputs only in
+  the first four reset cycles and checks control outputs only.
+- All proofs run at the small configuration (2 warps, 8 registers, 8 lanes in
+  4 quads, 2 banks), as the requirements state. The dispatch bound assumes
+  every dispatch port always ready and has no simulation twin. One planted
+  fault of the credit proof (a late take) is caught by a harness invariant,
+  not by the delay property, which would need a bounded run of about 100
+  steps.
+- The planted faults of the uniform proof and the release faults of the
+  dispatch proof fail only the induction step, from an arbitrary state, and
+  not a run from reset.
+- The U proof covers the U tag and quad 0. The values that an expansion
+  merges into quads 1 to 3 are checked in simulation only.
+- Some invariants of the ordering proof hold inside the collectors and the
+  writeback queues and lanes, but are stated in its links module
+  (`formal/common/ttc_hazard_links.sv`), which reaches their internal signal
+  names. At the full size, simulation checks the ordering invariants of 32
+  registers per cycle in turn, so each register is checked every 64 cycles.
+- Only one solver closes the induction steps of the ordering and U proofs in
+  the stated time, and both proofs take 10 to 14 minutes on a loaded machine.
+- Each corner case of the requirements has its own top-level test
+  (`make test-top-expand-reader`, `test-top-scalar-busy`,
+  `test-top-barrier-scalar`, `test-top-lane-write`, `test-top-reset-traffic`),
+  but some case counters stand in for events that the ports do not show. The
+  one-lane read test counts reads made while a write to the same subarray
+  waited at the head of a full writeback queue. The reset test shows every
+  vector collector in use at the reset, but not the scalar collectors, and its
+  cover point shows no reset within three cycles of an expansion's quad-0
+  read. The expansion test counts readers and expanding writers held apart by
+  the hazard rules.
+- The corner-case and peak-rate tests run at the full configuration only.
+- The peak issue rate is measured on a stream whose vector instructions leave
+  quad 0 idle. With full-mask vector instructions quad 0 would need four
+  accesses in every cycle, and the same stream issues on both slots in 654 of
+  1,024 cycles (`make test-top-peak-rate` with `+full_vector`, outside CI).
+- Mutant M08 (a scoreboard lookup compare) is killed by its unit test but by
+  no top-level test that was run against it.
+- The top-level error test puts the error event one cycle after the
+  ERR_STATUS clear. The same-cycle clear race is checked by `test-csr` only.
+- Line coverage counts procedural code only, because Verilator places no line
+  point on continuous assignments or package functions. The coverage figure
+  comes from the full-size unit tests and the small-size top-level tests. The
+  kernel traces are not run in Verilator.
 - The mutant table was committed a few minutes after its first run, not before
   it. Its rows were not changed after the run.
 - `ttc_age_matrix` (warp launch order) and `ttc_collect_age` (collector
-  allocation order) are two age matrices with different interfaces.
+  allocation order) are two age matrices with different interfaces, and
+  `ttc_vcu` and `ttc_scu` repeat their read-request logic.
