@@ -51,12 +51,11 @@ DR-07  The issue loop (lookups, pick, scoreboard          Serious   Scoreboard u
 DR-08  Four scalar collectors each busy four cycles       Serious   A scalar collector counts as free in the    test-top-scalar-rate, target (b) in
        cap scalar issue at 1.0 per cycle, and conflicts             cycle it is certain to dispatch. Flexible   test-top-kernels, test-top-peak-rate
        put target (b) at risk with overflow forbidden               reads prefer quads 1 to 3
-DR-09  Proofs at the small size with full collectors,     Serious   Arbiter proved alone with free requests.    formal-arb and formal-grant proved; the
-                                                                                                                top-level proofs pass bounded, 12 to 16 steps
-       32-bit data and the FMA in one cone do not                   Top-level proofs with tags and free
-       finish                                                       datapath values, U property on one tracked
-                                                                    register, depths stated
-DR-10  "All lanes hold one value" is false on the         Minor     The invariant is stated on quad 0 and on    test-top-compress, formal-uniform (bounded),
+DR-09  Proofs at the small size with full collectors,     Serious   Arbiter proved alone with free requests.    formal-arb and formal-grant, and the
+       32-bit data and the FMA in one cone do not                   Top-level proofs with tags and free         top-level formal-hazard, formal-dispatch,
+       finish                                                       datapath values, U property on one tracked  formal-uniform and formal-credit, all
+                                                                    register, invariants between units          proved by k-induction
+DR-10  "All lanes hold one value" is false on the         Minor     The invariant is stated on quad 0 and on    test-top-compress, formal-uniform (proved),
        array under compression, where quads 1 to 3 are              the values that reads return                test-top-expand-reader
        stale
 DR-11  A 2-bit pending-read count makes the fourth        Minor     4-bit counts, enough for every collector    test-top-readers, test-frontend-full
