@@ -79,7 +79,9 @@ measured targets), `make elab` (structural check of the whole design for
 latches, loops, undriven and multiply driven nets), the mutants of every unit,
 `make coverage` (line, branch and functional coverage in Verilator, see
 `doc/verification.rst`) and `make formal` (every proof). The proofs' checkers
-are also bound into every top-level test as concurrent assertions.
+are also bound into every top-level test as concurrent assertions. On an
+otherwise idle machine with eight cores, `.ci/run` on a clean clone took 12
+minutes, of which the proofs took 6.
 
 The release checks run outside CI: `make synth` (full size), `make pnr` (the
 layout runs of `syn/README.rst`, then their report), `make equiv` (every routed
