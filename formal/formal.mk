@@ -61,7 +61,7 @@ formal-uniform:
 # Planted faults of the uniform proof, each on its own copy of the RTL
 .PHONY: formal-uniform-faults
 formal-uniform-faults:
-	formal/uniform/faults.sh $(FORMAL_BUILD)/uniform_faults
+	formal/uniform/faults.sh $(FORMAL_BUILD)
 
 # Scalar credit returned by the writeback unit within a bound
 formal-credit:
