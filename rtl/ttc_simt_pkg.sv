@@ -72,15 +72,15 @@ package ttc_simt_pkg;
   localparam int unsigned ApbDataWidth   = 32;
   localparam int unsigned GroupSize      = 8;
 
-  localparam int unsigned NumThreads     = SimtCfg.NumThreads;
-  localparam int unsigned NumBarriers    = SimtCfg.NumBarriers;
+  localparam int unsigned ThreadCount    = SimtCfg.NumThreads;
+  localparam int unsigned BarrierCount   = SimtCfg.NumBarriers;
   localparam int unsigned WarpWidth      = $clog2(SimtCfg.NumWarps);
   localparam int unsigned ThreadWidth    = $clog2(SimtCfg.NumThreads);
   localparam int unsigned BarrierWidth   = $clog2(SimtCfg.NumBarriers);
   localparam int unsigned WaitWidth      = $clog2(SimtCfg.NumBarriers + 1);
-  localparam int unsigned PcWidth        = SimtCfg.PcWidth;
+  localparam int unsigned PcBits         = SimtCfg.PcWidth;
   localparam int unsigned PcWordWidth    = SimtCfg.PcWidth - InstrShift;
-  localparam int unsigned LimitWidth     = SimtCfg.LimitWidth;
+  localparam int unsigned LimitBits      = SimtCfg.LimitWidth;
   localparam int unsigned ActiveWidth    = $clog2(SimtCfg.NumThreads + 1);
   localparam int unsigned ReleaseWidth   = $clog2(SimtCfg.NumBarriers + 2);
 
@@ -89,15 +89,15 @@ package ttc_simt_pkg;
   // verilog_format: on
 
   typedef logic [WarpWidth-1:0]    simt_warp_t;
-  typedef logic [ThreadWidth-1:0]  thread_t;
-  typedef logic [BarrierWidth-1:0] barrier_t;
-  typedef logic [WaitWidth-1:0]    wait_t;
-  typedef logic [NumThreads-1:0]   thread_mask_t;
-  typedef logic [PcWidth-1:0]      pc_t;
-  typedef logic [PcWordWidth-1:0]  pc_word_t;
-  typedef logic [LimitWidth-1:0]   limit_t;
-  typedef logic [ActiveWidth-1:0]  active_t;
-  typedef logic [ReleaseWidth-1:0] release_count_t;
+  typedef logic [ThreadWidth-1:0]    thread_t;
+  typedef logic [BarrierWidth-1:0]   barrier_t;
+  typedef logic [WaitWidth-1:0]      wait_t;
+  typedef logic [ThreadCount-1:0]    thread_mask_t;
+  typedef logic [PcBits-1:0]         pc_t;
+  typedef logic [PcWordWidth-1:0]    pc_word_t;
+  typedef logic [LimitBits-1:0]      limit_t;
+  typedef logic [ActiveWidth-1:0]    active_t;
+  typedef logic [ReleaseWidth-1:0]   release_count_t;
 
   // ==========================================================================
   // Encodings
