@@ -18,11 +18,14 @@ PYTHON      ?= python3
 VENV        := $(BUILD)/venv
 RTL_FULL    := rtl/ttc_full.f
 RTL_SMALL   := rtl/ttc_small.f
+SIMT_FULL   := rtl/ttc_simt_full.f
+SIMT_SMALL  := rtl/ttc_simt_small.f
+SIMT_PROOF  := rtl/ttc_simt_proof.f
 VERILATOR   ?= verilator
 SLANG       ?= slang
 
 .PHONY: all ci lint format test elab synth formal clean
-.PHONY: lint-verilator lint-slang test-units test-top
+.PHONY: lint-verilator lint-slang test-units test-top lint-simt elab-simt
 
 # Units whose own tests pass, and whose mutants CI runs
 CI_UNITS    := frontend collect arb spipe wb
@@ -54,6 +57,15 @@ lint-slang:
 	$(SLANG) --quiet --top ttc_top -f $(RTL_FULL)
 	$(SLANG) --quiet --top ttc_top -f $(RTL_SMALL)
 
+# SIMT reconvergence unit, both shipped sizes and the proof size
+lint-simt:
+	$(VERILATOR) --lint-only -Wall --top-module ttc_simt_top -f $(SIMT_FULL)
+	$(VERILATOR) --lint-only -Wall --top-module ttc_simt_top -f $(SIMT_SMALL)
+	$(VERILATOR) --lint-only -Wall --top-module ttc_simt_top -f $(SIMT_PROOF)
+	$(SLANG) --quiet --top ttc_simt_top -f $(SIMT_FULL)
+	$(SLANG) --quiet --top ttc_simt_top -f $(SIMT_SMALL)
+	$(SLANG) --quiet --top ttc_simt_top -f $(SIMT_PROOF)
+
 # Verible keeps the column alignment of ports and connections, and the
 # declaration blocks and assertions that it would realign are fenced off.
 FORMAT_FLAGS := --indentation_spaces=2 --wrap_spaces=2 --column_limit=100 \
@@ -74,6 +86,10 @@ format:
 elab:
 	$(call run_elab,$(RTL_FULL),ttc_top,)
 	$(call run_elab,$(RTL_SMALL),ttc_top,)
+
+elab-simt:
+	$(call run_elab,$(SIMT_FULL),ttc_simt_top,)
+	$(call run_elab,$(SIMT_SMALL),ttc_simt_top,)
 
 # ============================================================================
 # Tests

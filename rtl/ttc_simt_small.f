@@ -1,0 +1,2 @@
++define+TTC_SIMT_CFG_SMALL
+-f rtl/ttc_simt_full.f
