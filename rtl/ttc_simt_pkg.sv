@@ -73,7 +73,6 @@ package ttc_simt_pkg;
   localparam int unsigned GroupSize      = 8;
 
   localparam int unsigned ThreadCount    = SimtCfg.NumThreads;
-  localparam int unsigned BarrierCount   = SimtCfg.NumBarriers;
   localparam int unsigned WarpWidth      = $clog2(SimtCfg.NumWarps);
   localparam int unsigned ThreadWidth    = $clog2(SimtCfg.NumThreads);
   localparam int unsigned BarrierWidth   = $clog2(SimtCfg.NumBarriers);
