@@ -40,7 +40,16 @@ UNITS = {
     "spipe":    (6, ["ttc_spipe*.sv", "ttc_fp_*.sv"], ["spipe"]),
     "wb":       (6, ["ttc_wb*.sv", "ttc_fifo.sv", "ttc_uniform_detect.sv",
                      "ttc_csr.sv", "ttc_counters.sv"], ["wb", "csr"]),
+    # SIMT reconvergence unit, 30 rows of its own
+    "simt_intake": (6, ["ttc_simt_intake.sv", "ttc_simt_resp.sv"], ["simt"]),
+    "simt_state":  (3, ["ttc_simt_state.sv", "ttc_ram_1r1w.sv"], ["simt"]),
+    "simt_update": (8, ["ttc_simt_update.sv"], ["simt"]),
+    "simt_select": (9, ["ttc_simt_select.sv", "ttc_simt_min_tree.sv"], ["simt"]),
+    "simt_csr":    (4, ["ttc_simt_csr.sv"], ["simt_apb"]),
 }
+
+# Test names that run a shared testbench with other plusargs, and its file list
+TEST_LISTS = {"simt_apb": "simt"}
 
 # ============================================================================
 # Operators and line classes
@@ -158,9 +167,23 @@ def read_rows(path):
                                    delimiter="\t"))
 
 
+def sources_of(filelist):
+    """Tokens of a file list, with the lists it includes by -f read in place."""
+    tokens = filelist.read_text().split()
+    sources = []
+    while tokens:
+        token = tokens.pop(0)
+        if token == "-f" and tokens:
+            sources += sources_of(ROOT / tokens.pop(0))
+        else:
+            sources.append(token)
+    return sources
+
+
 def unit_test(relative, tests):
     for name in tests:
-        if relative in (ROOT / "dv" / name / f"{name}.f").read_text().split():
+        folder = TEST_LISTS.get(name, name)
+        if relative in sources_of(ROOT / "dv" / folder / f"{folder}.f"):
             return f"tb_{name}"
     return "tb_top"
 

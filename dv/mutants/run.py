@@ -33,7 +33,12 @@ TESTS = {
     "tb_wb":       ("dv/wb/wb.f",             1, ""),
     "tb_spipe":    ("dv/spipe/spipe.f",       1, "+vectors={vectors}"),
     "tb_csr":      ("dv/csr/csr.f",           1, ""),
+    "tb_simt":     ("dv/simt/simt.f",         1, "+test=random +seed=1"),
+    "tb_simt_apb": ("dv/simt/simt.f",         1, "+test=apb +seed=1"),
 }
+
+# Tests that share a testbench with another plusarg
+TOPS = {"tb_simt_apb": "tb_simt"}
 
 # A final block bound into the testbench prints this line once the design has
 # been built and simulated, so a failing run without it never got to simulate.
@@ -46,6 +51,19 @@ bind {{top}} ttc_mutant_probe u_mutant_probe ();
 """
 
 FAILURE_WORDS = re.compile(r"error|fatal|mismatch|watchdog|fail|assert", re.IGNORECASE)
+
+
+def sources_of(filelist):
+    """Tokens of a file list, with the lists it includes by -f read in place."""
+    tokens = (ROOT / filelist).read_text().split()
+    sources = []
+    while tokens:
+        token = tokens.pop(0)
+        if token == "-f" and tokens:
+            sources += sources_of(tokens.pop(0))
+        else:
+            sources.append(token)
+    return sources
 
 
 def read_tsv(path):
@@ -63,12 +81,12 @@ def prepare(directory, test, row):
     filelist, _, _ = TESTS[test]
     shutil.rmtree(directory, ignore_errors=True)
     shutil.copytree(ROOT / "rtl", directory / "rtl")
-    sources = (ROOT / filelist).read_text().split()
+    sources = sources_of(filelist)
     for source in sources:
-        if not source.startswith("rtl/"):
+        if not source.startswith(("rtl/", "+")):
             (directory / source).parent.mkdir(parents=True, exist_ok=True)
             shutil.copy2(ROOT / source, directory / source)
-    (directory / "probe.sv").write_text(PROBE_TEXT.format(top=test))
+    (directory / "probe.sv").write_text(PROBE_TEXT.format(top=TOPS.get(test, test)))
     (directory / "files.f").write_text("\n".join(sources + ["probe.sv"]) + "\n")
     if row is None:
         return 0
@@ -108,7 +126,7 @@ def execute(command, cwd, log_path, timeout):
 def simulate(directory, test, template, vectors, timeout):
     """Return (outcome, seconds, reason), outcome pass, fail, no build, timeout or error."""
     filelist, seed, args = TESTS[test]
-    command = template.format(filelist="files.f", top=test, seed=seed,
+    command = template.format(filelist="files.f", top=TOPS.get(test, test), seed=seed,
                               args=args.format(vectors=vectors))
     start = time.monotonic()
     status = execute(command, directory, directory / "sim.log", timeout)
@@ -193,7 +211,7 @@ def main():
     for row in rows:
         if row["test"] not in TESTS:
             problems.append(f"{row['id']} names test {row['test']}, which the runner does not know")
-        elif row["file"] not in (ROOT / TESTS[row["test"]][0]).read_text().split():
+        elif row["file"] not in sources_of(TESTS[row["test"]][0]):
             problems.append(f"{row['id']} mutates {row['file']}, which {row['test']} does not read")
     units = arguments.units.split()
     unknown = set(units) - {row["unit"] for row in rows}
