@@ -20,5 +20,10 @@ run_elab = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches $(3) -f $(1)
 # Synthesis of the full design (tools/synth.tcl reads its settings from the environment)
 run_synth = $(SYNTHESIS) tools/synth.tcl
 
+# Synthesis of the SIMT unit, whose RAM wrapper maps to the register file macros
+SYNTH_SIMT_UNITS := u_rst_sync u_intake u_state u_update u_select u_resp u_csr
+run_synth_simt   = SYNTH_SDC=syn/ttc_simt_top.sdc SYNTH_MACRO_LIBS=fakeregfile_32x46.lib \
+                   SYNTH_UNITS="$(SYNTH_SIMT_UNITS)" $(SYNTHESIS) tools/synth.tcl
+
 # Synthesis summary: cells, slack of the layout estimate, worst path per unit
 synth_summary = summary() { grep -E 'FLOW-04[012]' $$1/synth.log && cat $$1/units.rpt; }; summary
