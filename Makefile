@@ -24,7 +24,7 @@ SIMT_PROOF  := rtl/ttc_simt_proof.f
 VERILATOR   ?= verilator
 SLANG       ?= slang
 
-.PHONY: all ci lint format test elab synth formal clean
+.PHONY: all ci lint format test elab synth synth-simt formal clean
 .PHONY: lint-verilator lint-slang test-units test-top lint-simt elab-simt
 
 # Units whose own tests pass, and whose mutants CI runs
@@ -225,6 +225,12 @@ synth:
 	$(run_synth) $(RTL_FULL) ttc_top $(BUILD)/synth TTC_ASAP7_MACROS > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
 	@$(synth_summary) $(BUILD)/synth
+
+synth-simt:
+	@mkdir -p $(BUILD)/synth_simt
+	$(run_synth_simt) $(SIMT_FULL) ttc_simt_top $(BUILD)/synth_simt TTC_ASAP7_MACROS > $(BUILD)/synth_simt/synth.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/synth_simt/synth.log; exit 1; }
+	@$(synth_summary) $(BUILD)/synth_simt
 
 # Place and route, unit by unit (make -j2 pnr)
 include tools/pnr.mk

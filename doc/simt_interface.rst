@@ -371,8 +371,9 @@ Offset  Name         Access  Reset         Fields
 0x104   CNT_n_HI     RO      0             Counter n, bits 63:32, at 0x104 + 8n
 ======  ===========  ======  ============  ======================================================
 
-ERR_STATUS.WARP is loaded in a cycle in which an error bit is set while all
-three bits are clear, and holds the warp of that error. It reads zero while all
+ERR_STATUS.WARP is loaded in a cycle in which an error bit is set and no other
+bit stays set after that cycle's write of ERR_STATUS, and holds the warp of
+that error. It reads zero while all
 three bits are clear. A write of 1 clears an error bit, and a bit set in the
 same cycle as a write of 1 to clear it stays set. ``irq_o`` is high while any
 bit of ERR_STATUS is set whose IRQ_ENABLE bit is set, from the cycle after the
