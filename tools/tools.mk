@@ -22,7 +22,7 @@ run_synth = $(SYNTHESIS) tools/synth.tcl
 
 # Synthesis of the SIMT unit, whose RAM wrapper maps to the register file macros
 SYNTH_SIMT_UNITS := u_rst_sync u_intake u_state u_update u_select u_resp u_csr
-run_synth_simt   = SYNTH_SDC=syn/ttc_simt_top.sdc SYNTH_MACRO_LIBS=fakeregfile_32x46.lib \
+run_synth_simt   = SYNTH_MACRO_LIBS=fakeregfile_32x46.lib \
                    SYNTH_UNITS="$(SYNTH_SIMT_UNITS)" $(SYNTHESIS) tools/synth.tcl
 
 # Synthesis summary: cells, slack of the layout estimate, worst path per unit
