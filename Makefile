@@ -11,6 +11,7 @@ include dv/mutants/mutants.mk
 include tools/netlist.mk
 include formal/formal.mk
 include dv/coverage/coverage.mk
+include dv/simt/simt.mk
 
 BUILD       ?= build
 SEED        ?= 1

@@ -1,0 +1,3 @@
++define+TTC_ASAP7_MACROS
+dv/models/fakeregfile_32x46.sv
+-f dv/simt/simt.f
