@@ -35,10 +35,11 @@ TESTS = {
     "tb_csr":      ("dv/csr/csr.f",           1, ""),
     "tb_simt":     ("dv/simt/simt.f",         1, "+test=random +seed=1"),
     "tb_simt_apb": ("dv/simt/simt.f",         1, "+test=apb +seed=1"),
+    "tb_simt_macros": ("dv/simt/simt_macros.f", 1, "+test=random +seed=1"),
 }
 
-# Tests that share a testbench with another plusarg
-TOPS = {"tb_simt_apb": "tb_simt"}
+# Tests that share a testbench with another plusarg or file list
+TOPS = {"tb_simt_apb": "tb_simt", "tb_simt_macros": "tb_simt"}
 
 # A final block bound into the testbench prints this line once the design has
 # been built and simulated, so a failing run without it never got to simulate.
