@@ -29,7 +29,8 @@ SLANG       ?= slang
 .PHONY: lint-verilator lint-slang test-units test-top lint-simt elab-simt
 
 # Units whose own tests pass, and whose mutants CI runs
-CI_UNITS    := frontend collect arb spipe wb
+CI_UNITS    := frontend collect arb spipe wb \
+               simt_intake simt_state simt_update simt_select simt_csr
 
 all: lint test elab
 
@@ -48,7 +49,7 @@ ci:
 # Lint
 # ============================================================================
 
-lint: lint-verilator lint-slang
+lint: lint-verilator lint-slang lint-simt
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module ttc_top -f $(RTL_FULL)
@@ -84,7 +85,7 @@ format:
 # Structural check
 # ============================================================================
 
-elab:
+elab: elab-simt
 	$(call run_elab,$(RTL_FULL),ttc_top,)
 	$(call run_elab,$(RTL_SMALL),ttc_top,)
 
@@ -115,7 +116,7 @@ define sim_test
 	@grep -E '$(or $(6),$(PASS_LINE))' $(TEST_DIR)/$(1).log | tail -n 2
 endef
 
-test: test-units test-top
+test: test-units test-top test-simt
 
 UNIT_TESTS := frontend-full frontend-small collect-full collect-small \
               arb-full arb-small arb-macros wb-full wb-small csr spipe
