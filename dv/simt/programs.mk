@@ -71,3 +71,27 @@ test-simt-efficiency: $(foreach n,$(PROGRAMS_FULL),$(foreach p,$(PROGRAM_POLICIE
                         test-simt-prog-$(subst _,-,$(n))-p$(p)-l$(call program_table_limit,$(n))))
 	$(PYTHON) dv/simt/efficiency.py $(addprefix $(TEST_DIR)/,$(addsuffix .log,$(EFFICIENCY_LOGS))) \
 	  | tee $(TEST_DIR)/simt-efficiency.txt
+
+# ============================================================================
+# Planted faults against the path checks
+# ============================================================================
+
+# Every program case above, as size/program/policy/limit
+PATH_FAULT_RUNS  := $(foreach n,$(PROGRAMS_FULL),$(foreach p,$(PROGRAM_POLICIES),\
+                      $(foreach l,$(call program_limits,$(n)),full/$(n)/$(p)/$(l)))) \
+                    $(foreach n,$(PROGRAMS_SMALL),$(foreach p,$(PROGRAM_POLICIES),\
+                      $(foreach l,$(call program_limits,$(n)),small/$(n)/$(p)/$(l))))
+PATH_FAULTS_JOBS ?= 3
+# Names of the faults to run, every fault when empty
+PATH_FAULTS_ONLY ?=
+
+# The script fills in the fields for each run
+PATH_FAULTS_SIM   = $(call run_sim,{filelist},{top},{seed},{args})
+
+.PHONY: test-simt-path-faults
+
+test-simt-path-faults:
+	$(PYTHON) dv/simt/path_faults.py --sim '$(PATH_FAULTS_SIM)' --filelist $(PROGRAM_FILES) \
+	  --runs "$(strip $(PATH_FAULT_RUNS))" --args "$(PROGRAM_ARGS)" \
+	  --small-args "+define+TTC_SIMT_CFG_SMALL" --seed $(SEED) \
+	  --build $(BUILD)/simt_path_faults --jobs $(PATH_FAULTS_JOBS) --faults "$(PATH_FAULTS_ONLY)"

@@ -18,6 +18,7 @@ package ttc_simt_exec_pkg;
   localparam int unsigned MemWords    = 256;
   localparam int unsigned StepLimit   = 4096;
   localparam int unsigned AloneLimit  = 100000;
+  localparam int unsigned LimitMax    = (1 << LimitBits) - 1;
   localparam int          NoPred      = -1;
   localparam int          NoWriter    = -1;
 
@@ -96,6 +97,37 @@ package ttc_simt_exec_pkg;
     CountYields,
     CountFaults
   } counter_e;
+
+  // Forms of path check, each named in its own error lines
+  typedef enum int unsigned {
+    FormGroup,      // a response against the threads' own state
+    FormSync,       // a thread leaves WARPSYNC before its sync set arrives
+    FormDone,       // a done response
+    FormFault,      // a fault response, or the lack of one
+    FormEnd,        // the run never ends, or a response follows its end
+    FormPath,       // path of a thread against its run alone
+    FormCollapsed,  // the same with spin iterations dropped
+    FormRegisters,  // final registers against the run alone
+    FormMemory,     // final memory
+    FormExclusion,  // one thread at a time in a critical section
+    FormEntries     // one critical-section entry per thread
+  } path_form_e;
+
+  function automatic string form_name(path_form_e form);
+    case (form)
+      FormGroup:     return "group";
+      FormSync:      return "sync";
+      FormDone:      return "done";
+      FormFault:     return "fault";
+      FormEnd:       return "end";
+      FormPath:      return "path";
+      FormCollapsed: return "collapsed";
+      FormRegisters: return "registers";
+      FormMemory:    return "memory";
+      FormExclusion: return "exclusion";
+      default:       return "entries";
+    endcase
+  endfunction
 
   // Registers are per thread and the memory is shared by the warp. Inside the
   // executor a PC is an instruction index, and pc_of() gives the byte PC.
@@ -183,6 +215,7 @@ package ttc_simt_exec_pkg;
     counter_e     counter;
     instr_t       code[$];
     thread_mask_t launched;
+    string        owner;
     int           init_regs[NumThreads][NumRegs];
     int           init_mem[MemWords];
     int unsigned  errors;
@@ -193,6 +226,7 @@ package ttc_simt_exec_pkg;
 
     function new(string label, check_kind_e check, counter_e count_kind);
       name       = label;
+      owner      = label;
       check_kind = check;
       counter    = count_kind;
       errors     = 0;
@@ -228,6 +262,10 @@ package ttc_simt_exec_pkg;
       $display("ERROR program %s: %s", name, text);
     endfunction
 
+    protected function void memory_error(string text);
+      $display("ERROR path check %s: %s: %s", form_name(FormMemory), owner, text);
+    endfunction
+
     function bit has_mark(mark_e mark);
       foreach (code[i]) begin
         if (code[i].mark == mark) return 1;
@@ -241,8 +279,8 @@ package ttc_simt_exec_pkg;
       foreach (expected[a]) begin
         if (expected[a] != actual[a]) begin
           failures++;
-          $display("ERROR program %s: memory word %0d is %0d, expected %0d", name, a, actual[a],
-                   expected[a]);
+          memory_error($sformatf("memory word %0d is %0d, expected %0d", a, actual[a],
+                                 expected[a]));
         end
       end
       return failures;
@@ -850,9 +888,10 @@ package ttc_simt_exec_pkg;
         ticket = mem[MemOut+t];
         if (ticket < 1 || ticket > int'(holders) || mem[MemOrder+ticket-1] != int'(t)) begin
           failures++;
-          $display("ERROR program %s: thread %0d holds ticket %0d, given to %0d in the order list",
-                   name, t, ticket,
-                   (ticket >= 1 && ticket <= int'(holders)) ? mem[MemOrder+ticket-1] : -1);
+          memory_error($sformatf("thread %0d holds ticket %0d, given to %0d in the order list", t,
+                                 ticket,
+                                 (ticket >= 1 && ticket <= int'(holders)) ?
+                                 mem[MemOrder+ticket-1] : -1));
         end else begin
           expected[MemOut+t]          = ticket;
           expected[MemOrder+ticket-1] = t;
@@ -1385,7 +1424,9 @@ package ttc_simt_exec_pkg;
     // Thread state as the program sees it
     int unsigned  thread_pc[NumThreads];
     thread_mask_t exited;
-    thread_mask_t blocked;
+    thread_mask_t conv_wait;
+    int unsigned  conv_barrier[NumThreads];
+    thread_mask_t members[NumBarriers];
     thread_mask_t sync_wait;
     thread_mask_t sync_set[NumThreads];
     int unsigned  sync_arrivals[NumThreads];
@@ -1396,49 +1437,69 @@ package ttc_simt_exec_pkg;
     int unsigned  entries[NumThreads];
     bit           lock_taken;
 
+    // Fairness limit and counter, and whether the last event's pass rotated
+    int unsigned  limit;
+    int unsigned  counter;
+    bit           due;
+
     // Run
     bit           done_seen;
     bit           fault_seen;
     bit           aborted;
     bit           after_exit;
     int unsigned  errors;
+    int unsigned  program_errors;
     int unsigned  cases;
     bit           targets_seen[int unsigned];
 
     function new(string name, int unsigned warp, logic [NumThreads-1:0] mask,
                  int unsigned seed);
-      this.warp    = warp;
-      program_name = name;
-      launched     = mask;
-      rng          = new({32'(seed), 32'(warp)});
-      base         = (pc_t'(1) << BaseShift) | (pc_t'(warp) << WarpShift);
-      exited       = ~mask;
-      blocked      = '0;
-      sync_wait    = '0;
-      in_section   = '0;
-      lock_taken   = 0;
-      done_seen    = 0;
-      fault_seen   = 0;
-      aborted      = 0;
-      after_exit   = 0;
-      errors       = 0;
-      cases        = 0;
+      this.warp      = warp;
+      program_name   = name;
+      launched       = mask;
+      rng            = new({32'(seed), 32'(warp)});
+      base           = (pc_t'(1) << BaseShift) | (pc_t'(warp) << WarpShift);
+      exited         = ~mask;
+      conv_wait      = '0;
+      sync_wait      = '0;
+      in_section     = '0;
+      lock_taken     = 0;
+      counter        = 0;
+      due            = 0;
+      done_seen      = 0;
+      fault_seen     = 0;
+      aborted        = 0;
+      after_exit     = 0;
+      errors         = 0;
+      program_errors = 0;
+      cases          = 0;
       foreach (thread_pc[t]) begin
         thread_pc[t]     = 0;
+        conv_barrier[t]  = 0;
         sync_set[t]      = '0;
         sync_arrivals[t] = 0;
         entries[t]       = 0;
       end
+      foreach (members[b]) members[b] = '0;
+
+      // The harness writes this limit to CTRL before the first launch and
+      // keeps it for the whole run, with the same default
+      if (!$value$plusargs("limit=%d", limit)) limit = LimitMax;
+      if (limit < 1 || limit > LimitMax) begin
+        program_error($sformatf("fairness limit %0d is outside 1 to %0d", limit, LimitMax));
+      end
 
       prog = make_program(name);
       if (prog == null) begin
-        error("no such program");
+        program_error("no such program");
         aborted = 1;
       end else begin
+        prog.owner = $sformatf("warp %0d %s", warp, name);
         prog.prepare(mask, rng);
         errors += prog.errors;
         if (prog.code.size() << InstrShift > (1 << WarpShift)) begin
-          error($sformatf("%0d instructions do not fit the code space", prog.code.size()));
+          program_error($sformatf("%0d instructions do not fit the code space",
+                                  prog.code.size()));
         end
         if (errors != 0) aborted = 1;
         machine = new(prog);
@@ -1465,9 +1526,16 @@ package ttc_simt_exec_pkg;
       return cases;
     endfunction
 
-    protected function void error(string text);
+    protected function void report(path_form_e form, string text);
       errors++;
-      $display("ERROR warp %0d %s: %s", warp, program_name, text);
+      $display("ERROR path check %s: warp %0d %s: %s", form_name(form), warp, program_name, text);
+    endfunction
+
+    // The program or the executor itself is at fault, not the unit
+    protected function void program_error(string text);
+      errors++;
+      program_errors++;
+      $display("ERROR program check: warp %0d %s: %s", warp, program_name, text);
     endfunction
 
     protected function pc_t pc_of(int unsigned index);
@@ -1504,11 +1572,11 @@ package ttc_simt_exec_pkg;
     function bit on_response(simt_resp_t resp, output simt_event_t ev);
       ev = '0;
       if (finished()) begin
-        if (!aborted) error("response after the end of the run");
+        if (!aborted) report(FormEnd, "response after the end of the run");
         return 0;
       end
       if (resp.warp != simt_warp_t'(warp)) begin
-        error($sformatf("response for warp %0d", resp.warp));
+        report(FormGroup, $sformatf("response for warp %0d", resp.warp));
         aborted = 1;
         return 0;
       end
@@ -1518,10 +1586,10 @@ package ttc_simt_exec_pkg;
         RespDone: begin
           done_seen = 1;
           if (resp.pc != '0 || resp.mask != '0) begin
-            error($sformatf("done with PC %h and mask %h", resp.pc, resp.mask));
+            report(FormDone, $sformatf("done with PC %h and mask %h", resp.pc, resp.mask));
           end
           if (exited != '1) begin
-            error($sformatf("done while threads %h have not exited", ~exited));
+            report(FormDone, $sformatf("done while threads %h have not exited", ~exited));
           end
           return 0;
         end
@@ -1529,40 +1597,44 @@ package ttc_simt_exec_pkg;
           fault_seen = 1;
           if (prog.counter == CountFaults) cases++;
           if (resp.pc != '0 || resp.mask != '0) begin
-            error($sformatf("fault with PC %h and mask %h", resp.pc, resp.mask));
+            report(FormFault, $sformatf("fault with PC %h and mask %h", resp.pc, resp.mask));
           end
-          if ((~exited & ~blocked) != '0) begin
-            error($sformatf("fault while threads %h are ready", ~exited & ~blocked));
+          if ((~exited & ~conv_wait & ~sync_wait) != '0) begin
+            report(FormFault, $sformatf("fault while threads %h are ready",
+                                        ~exited & ~conv_wait & ~sync_wait));
           end
-          if (exited == '1) error("fault after every thread has exited");
+          if (exited == '1) report(FormFault, "fault after every thread has exited");
           return 0;
         end
         default: begin
-          error($sformatf("response kind %0d", resp.kind));
+          report(FormGroup, $sformatf("response kind %0d", resp.kind));
           aborted = 1;
           return 0;
         end
       endcase
     endfunction
 
+    // A wrong group is reported and then run as the fetch side would run it,
+    // every thread of the mask from the group's PC, so that the later checks
+    // see what it does. Only a group that cannot be run stops the warp.
     protected function bit run_group(simt_resp_t resp, output simt_event_t ev);
       thread_mask_t group;
       thread_mask_t here;
       int unsigned  index;
       int unsigned  steps;
-      int unsigned  errors_before;
+      int unsigned  program_before;
 
-      ev            = '0;
-      group         = resp.mask;
-      errors_before = errors;
+      ev             = '0;
+      group          = resp.mask;
+      program_before = program_errors;
 
       // The group against the threads' own state
-      if (group == '0) error("group with an empty mask");
+      if (group == '0) report(FormGroup, "group with an empty mask");
       if ((group & exited) != '0) begin
-        error($sformatf("group %h holds exited threads %h", group, group & exited));
+        report(FormGroup, $sformatf("group %h holds exited threads %h", group, group & exited));
       end
       if (!index_of(resp.pc, index)) begin
-        error($sformatf("group PC %h is outside the program", resp.pc));
+        report(FormGroup, $sformatf("group PC %h is outside the program", resp.pc));
         aborted = 1;
         return 0;
       end
@@ -1571,16 +1643,17 @@ package ttc_simt_exec_pkg;
         if (exited[t]) continue;
         if (thread_pc[t] == index) here[t] = 1;
         else if (group[t]) begin
-          error($sformatf("thread %0d in group at PC %h is at PC %h", t, resp.pc,
-                          pc_of(thread_pc[t])));
+          report(FormGroup, $sformatf("thread %0d in group at PC %h is at PC %h", t, resp.pc,
+                                      pc_of(thread_pc[t])));
         end
       end
-      if ((here & ~blocked & ~group) != '0) begin
-        error($sformatf("ready threads %h at PC %h are left out of group %h",
-                        here & ~blocked & ~group, resp.pc, group));
+      check_barriers(group, resp.pc);
+      if ((here & ~conv_wait & ~sync_wait & ~group) != '0) begin
+        report(FormGroup, $sformatf("ready threads %h at PC %h are left out of group %h",
+                                    here & ~conv_wait & ~sync_wait & ~group, resp.pc, group));
       end
       check_sync(group);
-      if (errors != errors_before) begin
+      if (group == '0) begin
         aborted = 1;
         return 0;
       end
@@ -1590,7 +1663,13 @@ package ttc_simt_exec_pkg;
           && prog.code[index-1].kind == InstrControl && prog.code[index-1].op == OpBsync) begin
         cases++;
       end
-      blocked   &= ~group;
+
+      // The fetch side runs the mask from the group's PC
+      for (int unsigned t = 0; t < NumThreads; t++) begin
+        if (group[t]) thread_pc[t] = index;
+      end
+      exited    &= ~group;
+      conv_wait &= ~group;
       sync_wait &= ~group;
 
       // Straight-line instructions in lock step, in thread order
@@ -1604,9 +1683,9 @@ package ttc_simt_exec_pkg;
         index++;
         steps++;
         if (index >= prog.code.size() || steps > StepLimit) begin
-          error($sformatf("no control instruction after PC %h", resp.pc));
+          program_error($sformatf("no control instruction after PC %h", resp.pc));
         end
-        if (errors != errors_before) begin
+        if (program_errors != program_before) begin
           aborted = 1;
           return 0;
         end
@@ -1616,11 +1695,65 @@ package ttc_simt_exec_pkg;
         if (group[t]) path[t].push_back(index);
       end
       ev = issue_control(index, group);
-      if (errors != errors_before) begin
+      if (program_errors != program_before) begin
         aborted = 1;
         return 0;
       end
       return 1;
+    endfunction
+
+    // A thread that waits at a convergence barrier joins a group only once
+    // the barrier has released. Releases by rule are applied when the event
+    // is issued, so what is left is an early release, which needs a rotation.
+    // Every pass that gives a group rotates exactly when a rotation is due,
+    // because a group needs a ready thread and a ready thread is a candidate.
+    // The leader of an early release joins the group, so the group names the
+    // barrier, and the other threads waiting there leave it with the leader.
+    protected function void check_barriers(thread_mask_t group, pc_t pc);
+      thread_mask_t joined;
+      thread_mask_t early;
+      int unsigned  barrier;
+      string        why;
+
+      joined = group & conv_wait;
+      early  = '0;
+      if (joined == '0) return;
+      barrier = conv_barrier[lowest_thread(joined)];
+      if (due) early = waiting_at(barrier);
+
+      for (int unsigned t = 0; t < NumThreads; t++) begin
+        if (!joined[t] || early[t]) continue;
+        why = due ? $sformatf("while barrier %0d releases early", barrier) :
+                    $sformatf("for threads %h, and no rotation is due",
+                              missing_at(conv_barrier[t]));
+        report(FormGroup, $sformatf("thread %0d in group at PC %h waits at barrier %0d %s", t, pc,
+                                    conv_barrier[t], why));
+      end
+
+      conv_wait        &= ~early;
+      members[barrier] &= ~early;
+    endfunction
+
+    protected function thread_mask_t waiting_at(int unsigned barrier);
+      thread_mask_t waiting;
+      waiting = '0;
+      for (int unsigned t = 0; t < NumThreads; t++) begin
+        if (conv_wait[t] && conv_barrier[t] == barrier) waiting[t] = 1;
+      end
+      return waiting;
+    endfunction
+
+    protected function thread_mask_t missing_at(int unsigned barrier);
+      return members[barrier] & ~waiting_at(barrier) & ~exited;
+    endfunction
+
+    // Releases by rule, after the event of the pass
+    protected function void release_barriers();
+      thread_mask_t waiting;
+      for (int unsigned b = 0; b < NumBarriers; b++) begin
+        waiting = waiting_at(b);
+        if (waiting != '0 && missing_at(b) == '0) conv_wait &= ~waiting;
+      end
     endfunction
 
     // A thread leaves the sync barrier only after every thread of its sync
@@ -1635,8 +1768,8 @@ package ttc_simt_exec_pkg;
           if (sync_set[t][u] && !exited[u] && sync_arrivals[u] < sync_arrivals[t]) early[u] = 1;
         end
         if (early != '0) begin
-          error($sformatf("thread %0d left WARPSYNC %0d before threads %h arrived", t,
-                          sync_arrivals[t], early));
+          report(FormSync, $sformatf("thread %0d left WARPSYNC %0d before threads %h arrived",
+                                     t, sync_arrivals[t], early));
         end
       end
     endfunction
@@ -1647,22 +1780,24 @@ package ttc_simt_exec_pkg;
       int     last_writer;
       instr = prog.code[index];
       if (!machine.execute(thread, instr, value, last_writer)) begin
-        error($sformatf("thread %0d at PC %h addresses outside the memory", thread, pc_of(index)));
+        program_error($sformatf("thread %0d at PC %h addresses outside the memory", thread,
+                                pc_of(index)));
         return;
       end
 
       case (instr.mark)
         MarkEnter: begin
           if (in_section != '0) begin
-            error($sformatf("thread %0d enters its critical section while %h are inside", thread,
-                            in_section));
+            report(FormExclusion, $sformatf(
+                   "thread %0d enters its critical section while %h are inside", thread,
+                   in_section));
           end
           in_section[thread] = 1;
           entries[thread]++;
         end
         MarkLeave: begin
           if (!in_section[thread]) begin
-            error($sformatf("thread %0d leaves a section it is not in", thread));
+            report(FormExclusion, $sformatf("thread %0d leaves a section it is not in", thread));
           end
           in_section[thread] = 0;
         end
@@ -1722,7 +1857,7 @@ package ttc_simt_exec_pkg;
             if (taken[t]) begin
               target = machine.regs[t][instr.src_a];
               if (target < 0 || target >= int'(prog.code.size())) begin
-                error($sformatf("thread %0d branches to instruction %0d", t, target));
+                program_error($sformatf("thread %0d branches to instruction %0d", t, target));
               end else begin
                 thread_pc[t]              = target;
                 ev.targets[t]             = pc_of(target) | pc_t'(rng.below(1 << InstrShift));
@@ -1730,10 +1865,14 @@ package ttc_simt_exec_pkg;
               end
             end
           end
-          OpBsync: if (taken[t]) blocked[t] = 1;
+          OpBsync: begin
+            if (taken[t] && members[instr.barrier][t]) begin
+              conv_wait[t]    = 1;
+              conv_barrier[t] = instr.barrier;
+            end
+          end
           OpWarpsync: begin
             if (taken[t] && instr.sync[t]) begin
-              blocked[t]   = 1;
               sync_wait[t] = 1;
               sync_set[t]  = instr.sync;
               sync_arrivals[t]++;
@@ -1743,13 +1882,20 @@ package ttc_simt_exec_pkg;
             if (taken[t]) begin
               exited[t] = 1;
               if (in_section[t]) begin
-                error($sformatf("thread %0d exits inside its critical section", t));
+                report(FormExclusion, $sformatf("thread %0d exits inside its critical section", t));
               end
             end
           end
           default: ;
         endcase
       end
+
+      // Member masks, releases and the fairness counter of the pass
+      if (instr.op == OpBssy) members[instr.barrier] = taken;
+      if (instr.op == OpBreak) members[instr.barrier] &= ~taken;
+      release_barriers();
+      due     = instr.op == OpYield || counter + 1 >= limit;
+      counter = due ? 0 : counter + 1;
 
       // Case counters
       case (prog.counter)
@@ -1768,25 +1914,27 @@ package ttc_simt_exec_pkg;
     // Path checks
     // ========================================================================
 
+    // Every check here runs even after an earlier error or a run that was
+    // cut short, so that the log lists each form that a fault trips
     function int unsigned check();
       int unsigned failures;
       failures = errors;
       if (prog == null) return failures;
       if (!done_seen && !fault_seen) begin
-        error("the run did not end with done or fault");
-        return failures + 1;
+        report(FormEnd, "the run did not end with done or fault");
+        failures++;
       end
 
       if (prog.check_kind == CheckFault) begin
-        if (!fault_seen) begin
-          error("the run ended with done, expected a fault");
+        if (done_seen) begin
+          report(FormFault, "the run ended with done, expected a fault");
           failures++;
         end
         return failures;
       end
       if (fault_seen) begin
-        error("the run ended with a fault");
-        return failures + 1;
+        report(FormFault, "the run ended with a fault");
+        failures++;
       end
 
       failures += check_paths();
@@ -1794,7 +1942,8 @@ package ttc_simt_exec_pkg;
       if (prog.has_mark(MarkEnter)) begin
         for (int unsigned t = 0; t < NumThreads; t++) begin
           if (launched[t] && entries[t] != 1) begin
-            error($sformatf("thread %0d entered its critical section %0d times", t, entries[t]));
+            report(FormEntries, $sformatf("thread %0d entered its critical section %0d times", t,
+                                          entries[t]));
             failures++;
           end
         end
@@ -1808,12 +1957,15 @@ package ttc_simt_exec_pkg;
       index_queue_t expected;
       int           alone_regs[NumRegs];
       int unsigned  length;
+      path_form_e   form;
 
+      // Threads of a shared program may spin, so their paths are collapsed
+      form     = (prog.check_kind == CheckAlone) ? FormPath : FormCollapsed;
       failures = 0;
       for (int unsigned t = 0; t < NumThreads; t++) begin
         if (!launched[t]) begin
           if (path[t].size() != 0) begin
-            error($sformatf("thread %0d ran without being launched", t));
+            report(form, $sformatf("thread %0d ran without being launched", t));
             failures++;
           end
           continue;
@@ -1828,9 +1980,10 @@ package ttc_simt_exec_pkg;
         for (int unsigned i = 0; i <= length; i++) begin
           if (i == length && seen.size() == expected.size()) break;
           if (i == length || seen[i] != expected[i]) begin
-            error($sformatf("thread %0d path differs at step %0d: PC %s, expected %s", t, i,
-                            (i < seen.size()) ? $sformatf("%h", pc_of(seen[i])) : "none",
-                            (i < expected.size()) ? $sformatf("%h", pc_of(expected[i])) : "none"));
+            report(form, $sformatf("thread %0d path differs at step %0d: PC %s, expected %s", t,
+                                   i, (i < seen.size()) ? $sformatf("%h", pc_of(seen[i])) : "none",
+                                   (i < expected.size()) ? $sformatf("%h", pc_of(expected[i])) :
+                                   "none"));
             failures++;
             break;
           end
@@ -1839,8 +1992,8 @@ package ttc_simt_exec_pkg;
         if (prog.check_kind == CheckAlone) begin
           for (int unsigned r = 0; r < NumRegs; r++) begin
             if (alone_regs[r] != machine.regs[t][r]) begin
-              error($sformatf("thread %0d ends with r%0d = %0d, alone %0d", t, r,
-                              machine.regs[t][r], alone_regs[r]));
+              report(FormRegisters, $sformatf("thread %0d ends with r%0d = %0d, alone %0d", t, r,
+                                              machine.regs[t][r], alone_regs[r]));
               failures++;
             end
           end
@@ -1917,7 +2070,7 @@ package ttc_simt_exec_pkg;
           default: index++;
         endcase
       end
-      error($sformatf("thread %0d does not reach EXIT when run alone", thread));
+      program_error($sformatf("thread %0d does not reach EXIT when run alone", thread));
       return 0;
     endfunction
   endclass
