@@ -44,12 +44,12 @@ PNR_SYNTH_TCL = "tools/pnr_synth.tcl"
 X_KINDS = {"x", "z", "undriven", "full_case", "parallel_case", "latch", "stop"}
 
 
-def libraries():
+def libraries(macro_libs):
     flow_home = os.environ.get("FLOW_HOME")
     if not flow_home:
         sys.exit("equiv: FLOW_HOME is not set")
     lib_dir = os.path.join(flow_home, "platforms", "asap7", "lib", "NLDM")
-    libs = [os.path.join(lib_dir, name) for name in LIB_NAMES + [MACRO_LIB]]
+    libs = [os.path.join(lib_dir, name) for name in LIB_NAMES + macro_libs]
     for path in libs:
         if not os.path.isfile(path):
             sys.exit(f"equiv: missing library {path}")
@@ -311,6 +311,8 @@ def main():
     parser.add_argument("--blackbox", action="append", default=[])
     parser.add_argument("--netlist", help="netlist to prove; synthesized here if not given")
     parser.add_argument("--hints", help="stage folder of the netlist's synthesis")
+    parser.add_argument("--macro-lib", action="append", default=[],
+                        help=f"macro library of the platform ({MACRO_LIB} if not given)")
     parser.add_argument("--sdc", default="syn/ttc_top.sdc")
     parser.add_argument("--clock", action="append", default=[])
     parser.add_argument("--ignore-cells", action="append", default=[])
@@ -328,7 +330,7 @@ def main():
     options.hint_note = ""
     options.run_libs = None
 
-    libs = libraries()
+    libs = libraries(options.macro_lib or [MACRO_LIB])
     work = os.path.realpath(options.work)
     inputs = os.path.join(work, "in")
     if os.path.isdir(work):

@@ -15,7 +15,7 @@ EQUIV_JOBS     ?= 2
 EQUIV_RUN       = $(PYTHON) tools/equiv.py --results $(EQUIV_RESULTS) \
                   --budget $(EQUIV_BUDGET) --threads $(EQUIV_THREADS)
 
-.PHONY: equiv gate-sim gate-reset equiv-fault
+.PHONY: equiv gate-sim gate-reset equiv-fault equiv-simt gate-simt gate-simt-routed
 
 # ============================================================================
 # Equivalence
@@ -35,7 +35,7 @@ EQUIV_ROUTED      := $(addprefix equiv-run-,$(EQUIV_RUNS))
 
 # Runs whose top holds the reset synchronizer prove without the control rule
 # (see equiv-small-top below).
-EQUIV_TOP_RUNS    ?= top_small
+EQUIV_TOP_RUNS    ?= top_small simt_small
 
 $(EQUIV_ROUTED): equiv-run-%:
 	@mkdir -p $(EQUIV_BUILD)
@@ -90,6 +90,32 @@ equiv-synth:
 	$(call equiv_all,$(EQUIV_SYNTH),$(EQUIV_BUILD)/synth.tsv)
 
 # ============================================================================
+# SIMT unit
+# ============================================================================
+
+# equiv-simt proves the routed netlist of every SIMT layout run, and the
+# full-size netlist of make synth-simt as it is, with its 60 register file
+# macros compared at their pins. That netlist is proved without stage hints,
+# and with the control rule off because its top holds the reset synchronizer.
+SIMT_NETLIST    ?= $(BUILD)/synth_simt/ttc_simt_top.v
+EQUIV_SIMT_RUNS := $(filter simt_%,$(EQUIV_RUNS))
+EQUIV_SIMT      := $(addprefix equiv-run-,$(EQUIV_SIMT_RUNS)) equiv-full-simt
+
+$(BUILD)/synth_simt/ttc_simt_top.v:
+	$(MAKE) synth-simt
+
+equiv-full-simt: $(SIMT_NETLIST)
+	@mkdir -p $(EQUIV_BUILD)
+	$(EQUIV_RUN) --name full-simt --top ttc_simt_top --filelist rtl/ttc_simt_full.f \
+	  --define TTC_ASAP7_MACROS --macro-lib fakeregfile_32x46.lib --netlist $(SIMT_NETLIST) \
+	  --job-line 'control_rule: off' --work $(EQUIV_BUILD)/full-simt
+
+.PHONY: equiv-full-simt
+
+equiv-simt:
+	$(call equiv_all,$(EQUIV_SIMT),$(EQUIV_BUILD)/simt.tsv)
+
+# ============================================================================
 # Gate-level simulation
 # ============================================================================
 
@@ -124,6 +150,28 @@ gate-routed:
 	@test -f $(GATE_ROUTED) || { echo "FAIL gate-routed: no routed netlist $(GATE_ROUTED)"; exit 1; }
 	$(MAKE) --no-print-directory gate-sim gate-reset GATE_NETLIST=$(GATE_ROUTED) \
 	  GATE_DEFINES=+define+TTC_CFG_SMALL GATE_NAME=gate-routed
+
+# The SIMT unit: the random test of its top-level testbench and its own reset
+# test, on the full-size netlist of make synth-simt. gate-simt-routed runs
+# both on the routed netlist of the layout run simt_small.
+SIMT_GATE_ROUTED ?= $(PNR_DIR)/simt_small/final/ttc_simt_top.v
+
+.PHONY: gate-simt-sim gate-simt-reset
+
+gate-simt-sim gate-simt-reset: GATE_NETLIST = $(SIMT_NETLIST)
+
+gate-simt: gate-simt-sim gate-simt-reset
+
+gate-simt-sim: $(SIMT_NETLIST)
+	$(call sim_test,$(GATE_NAME)-simt-random,dv/gate/simt_gate_top.f,tb_simt,$(SEED),+test=random +seed=$(SEED),,run_gate_sim)
+
+gate-simt-reset: $(SIMT_NETLIST)
+	$(call sim_test,$(GATE_NAME)-simt-reset,dv/gate/simt_gate_reset.f,tb_simt_gate_reset,$(SEED),,PASS simt gate reset,run_gate_sim)
+
+gate-simt-routed:
+	@test -f $(SIMT_GATE_ROUTED) || { echo "FAIL gate-simt-routed: no routed netlist $(SIMT_GATE_ROUTED)"; exit 1; }
+	$(MAKE) --no-print-directory gate-simt SIMT_NETLIST=$(SIMT_GATE_ROUTED) \
+	  GATE_DEFINES=+define+TTC_SIMT_CFG_SMALL GATE_NAME=gate-routed
 
 # ============================================================================
 # Planted fault

@@ -4,18 +4,31 @@
 # ============================================================================
 
 # The runs are the blocks of syn/config.mk, two at a time with make -j2
-PNR_RUNS  := $(shell sed -n 's/^ifeq (\$$(PNR_RUN),\(.*\))$$/\1/p' syn/config.mk)
-PNR_CORES ?= 3
+PNR_RUNS      := $(shell sed -n 's/^ifeq (\$$(PNR_RUN),\(.*\))$$/\1/p' syn/config.mk)
+PNR_SIMT_RUNS := $(filter simt_%,$(PNR_RUNS))
+PNR_CORES     ?= 3
 
-.PHONY: pnr pnr-report $(addprefix pnr-,$(PNR_RUNS))
+.PHONY: pnr pnr-report pnr-simt pnr-simt-report $(addprefix pnr-,$(PNR_RUNS))
 
 pnr: $(addprefix pnr-,$(PNR_RUNS))
 	$(MAKE) --no-print-directory pnr-report
 
-pnr-report:
+# pnr_report: runs, table
+define pnr_report
 	@mkdir -p $(BUILD)/pnr
-	@$(PYTHON) tools/pnr_report.py --build $(BUILD) $(PNR_RUNS) > $(BUILD)/pnr/report.txt; \
-	  status=$$?; cat $(BUILD)/pnr/report.txt; exit $$status
+	@$(PYTHON) tools/pnr_report.py --build $(BUILD) $(1) > $(2); \
+	  status=$$?; cat $(2); exit $$status
+endef
+
+pnr-report:
+	$(call pnr_report,$(PNR_RUNS),$(BUILD)/pnr/report.txt)
+
+# The SIMT unit's runs alone
+pnr-simt: $(addprefix pnr-,$(PNR_SIMT_RUNS))
+	$(MAKE) --no-print-directory pnr-simt-report
+
+pnr-simt-report:
+	$(call pnr_report,$(PNR_SIMT_RUNS),$(BUILD)/pnr/report_simt.txt)
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@mkdir -p $(BUILD)/pnr

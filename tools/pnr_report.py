@@ -6,8 +6,9 @@
 """Read the reports of each layout run and print one table row per run.
 
 Exits 1 when a report, a section or a figure is missing, when a net is left
-unrouted, when the router leaves a DRC violation, or when a slack at either
-corner is negative.
+unrouted, when the router leaves a DRC violation, when a slack at either
+corner is negative, or when a port of the routed netlist lacks its minimum or
+its maximum delay in the routed SDC.
 """
 
 import argparse
@@ -71,6 +72,65 @@ def read_synth_cells(path):
     return int(match.group(1))
 
 
+# ============================================================================
+# Port delays
+# ============================================================================
+
+DECLARATION = re.compile(r"^\s*(input|output|inout)\s+(?:\[(\d+):(\d+)\]\s+)?([\w$]+)\s*;")
+PORT_DELAY = re.compile(r"^set_(input|output)_delay\s.*\s-(min|max)\s.*\[get_ports \{([^}]*)\}\]")
+CLOCK_PORT = re.compile(r"^create_clock\s.*\[get_ports \{([^}]*)\}\]")
+
+
+def read_ports(path):
+    """Bits of every port of the first module of a netlist, by direction."""
+    if not path.is_file():
+        raise ReportError(f"missing netlist {path}")
+    ports = {"input": set(), "output": set(), "inout": set()}
+    with path.open() as handle:
+        for line in handle:
+            if line.lstrip().startswith("endmodule"):
+                break
+            match = DECLARATION.match(line)
+            if not match:
+                continue
+            direction, high, low, name = match.groups()
+            if high is None:
+                ports[direction].add(name)
+                continue
+            high, low = int(high), int(low)
+            for bit in range(min(high, low), max(high, low) + 1):
+                ports[direction].add(f"{name}[{bit}]")
+    if not ports["input"] and not ports["output"]:
+        raise ReportError(f"{path}: no port declarations")
+    return ports
+
+
+def check_port_delays(netlist, sdc):
+    """Count the ports that have both a minimum and a maximum delay."""
+    ports = read_ports(netlist)
+    if not sdc.is_file():
+        raise ReportError(f"missing constraints {sdc}")
+    delays = {}
+    clocks = set()
+    for line in sdc.read_text().splitlines():
+        match = CLOCK_PORT.match(line)
+        if match:
+            clocks.update(match.group(1).split())
+            continue
+        match = PORT_DELAY.match(line)
+        if match:
+            direction, bound, names = match.groups()
+            for name in names.split():
+                delays.setdefault((direction, name), set()).add(bound)
+    if ports["inout"]:
+        raise ReportError(f"{netlist}: inout ports are not checked")
+    wanted = [("input", name) for name in ports["input"] - clocks]
+    wanted += [("output", name) for name in ports["output"]]
+    missing = sorted(f"{direction} {name}" for direction, name in wanted
+                     if delays.get((direction, name)) != {"min", "max"})
+    return len(wanted) - len(missing), len(wanted), missing
+
+
 def run_row(build, run):
     base = build / "pnr" / run
     logs = base / "logs" / "asap7" / run / "base"
@@ -81,6 +141,16 @@ def run_row(build, run):
     final = load_json(final_json)
     route = load_json(route_json)
     nets, slack = read_signoff(reports / "6_signoff.rpt")
+
+    design = None
+    vars_file = base / "objects" / "asap7" / run / "base" / "vars.sh"
+    if vars_file.is_file():
+        match = re.search(r'^export DESIGN_NAME="(.*)"$', vars_file.read_text(), re.MULTILINE)
+        design = match.group(1) if match else None
+    if not design:
+        raise ReportError(f"no DESIGN_NAME in {vars_file}")
+    timed, ports, untimed = check_port_delays(base / "final" / f"{design}.v",
+                                              base / "final" / f"{design}.sdc")
 
     count = metric(final, "finish__design__instance__count", final_json)
     fill = metric(final, "finish__design__instance__count__class:fill_cell", final_json)
@@ -95,12 +165,16 @@ def run_row(build, run):
         "nets": nets[1],
         "drc": metric(route, "detailedroute__route__drc_errors", route_json),
         "slack": slack,
+        "ports_timed": timed,
+        "ports": ports,
     }
     faults = []
     if nets[0] != nets[1]:
         faults.append(f"{nets[1] - nets[0]} nets not routed")
     if row["drc"] != 0:
         faults.append(f"{row['drc']} DRC violations")
+    if untimed:
+        faults.append(f"{len(untimed)} ports without both delays, first {untimed[0]}")
     for (check, corner), value in sorted(slack.items()):
         if value < 0:
             faults.append(f"{check} slack {value:.1f} ps at {corner}")
@@ -115,7 +189,8 @@ def main():
     args = parser.parse_args()
 
     header = ("run", "cells (synth)", "cells (placed)", "macros", "area um2", "die um2",
-              "nets routed", "DRC", "setup WC", "hold WC", "setup BC", "hold BC")
+              "nets routed", "DRC", "ports timed", "setup WC", "hold WC", "setup BC",
+              "hold BC")
     print(" | ".join(header))
     failed = False
     for run in args.runs:
@@ -129,6 +204,7 @@ def main():
         cells = [run, str(row["synth_cells"]), str(row["cells"]), str(row["macros"]),
                  f"{row['area']:.0f}", f"{row['die']:.0f}",
                  f"{row['nets_routed']} of {row['nets']}", str(row["drc"]),
+                 f"{row['ports_timed']} of {row['ports']}",
                  f"{slack[('setup', 'WC')]:.1f}", f"{slack[('hold', 'WC')]:.1f}",
                  f"{slack[('setup', 'BC')]:.1f}", f"{slack[('hold', 'BC')]:.1f}"]
         print(" | ".join(cells))
