@@ -12,9 +12,13 @@ export PLATFORM        = asap7
 export DESIGN_NICKNAME = $(PNR_RUN)
 export SDC_FILE        = $(PROJECT_DIR)/syn/ttc_top.sdc
 
-RTL_FILES := $(shell grep -E '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_full.f)
+RTL_FILES  := $(shell grep -E '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_full.f)
+SIMT_FILES := $(shell grep -E '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_simt_full.f)
 
 export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(RTL_FILES))
+
+# The operand collector's RAM macro, unless a run names another
+MACRO_NAME = fakeram7_256x32
 
 # ============================================================================
 # Corners
@@ -123,12 +127,69 @@ export MACRO_USE        = 1
 endif
 
 # ============================================================================
+# SIMT unit runs
+# ============================================================================
+
+# The full unit is past 40,000 cells, so it is laid out whole at the small
+# size and unit by unit at full size.
+ifeq ($(PNR_RUN),simt_small)
+export DESIGN_NAME      = ttc_simt_top
+export VERILOG_FILES    = $(addprefix $(PROJECT_DIR)/,$(SIMT_FILES))
+export VERILOG_DEFINES  = -D TTC_SIMT_CFG_SMALL -D TTC_ASAP7_MACROS
+export CORE_UTILIZATION = 40
+export MACRO_USE        = 1
+MACRO_NAME              = fakeregfile_32x46
+endif
+
+ifeq ($(PNR_RUN),simt_update)
+export DESIGN_NAME      = ttc_simt_update
+export VERILOG_FILES    = $(addprefix $(PROJECT_DIR)/,$(SIMT_FILES))
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),simt_min_tree)
+export DESIGN_NAME      = ttc_simt_min_tree
+export VERILOG_FILES    = $(addprefix $(PROJECT_DIR)/,$(SIMT_FILES))
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),simt_select)
+export DESIGN_NAME      = ttc_simt_select
+export VERILOG_FILES    = $(addprefix $(PROJECT_DIR)/,$(SIMT_FILES))
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),simt_intake)
+export DESIGN_NAME      = ttc_simt_intake
+export VERILOG_FILES    = $(addprefix $(PROJECT_DIR)/,$(SIMT_FILES))
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),simt_csr)
+export DESIGN_NAME      = ttc_simt_csr
+export VERILOG_FILES    = $(addprefix $(PROJECT_DIR)/,$(SIMT_FILES))
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),simt_resp)
+export DESIGN_NAME      = ttc_simt_resp
+export VERILOG_FILES    = $(addprefix $(PROJECT_DIR)/,$(SIMT_FILES))
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+# ============================================================================
 # Macros
 # ============================================================================
 
 ifeq ($(MACRO_USE),1)
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/fakeram7_256x32.lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/fakeram7_256x32.lib
+export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/$(MACRO_NAME).lef
+export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/$(MACRO_NAME).lib
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 endif
