@@ -323,7 +323,9 @@ launch_release, quad0, hazards and simd_ports, and the random, errors and reset
 tests again with seeds 2 to 8. The rate and corner-case tests need the 32 warps
 of the full size and run in Verilator only in the separate full-size run of
 Section 8.5. The coverage builds leave out the checkers of the proofs, which
-the simulator's top-level runs bind in.
+the simulator's top-level runs bind in. The same target also builds and runs
+the SIMT unit's testbench, whose figure is reported and checked apart (Section
+10.7).
 
 Only the RTL is measured, because ``dv/coverage/scope.vlt`` turns coverage off
 in the testbench files. A line counts as hit when a statement on it ran. A
@@ -351,10 +353,9 @@ Both, the checked figure         1,503 of 1,503 (100.0%)   577 of 579 (99.7%)   
 Corner-case and rate, full size  1,497 of 1,498 (99.9%)    572 of 576 (99.3%)    make coverage-top-full
 ===============================  ========================  ====================  ======================
 
-From a fresh clone with an empty home folder, ``make coverage`` took 7 minutes
-34 seconds of wall time with two jobs on this machine, most of it in the C++
-compile of the eight Verilator builds. An earlier run of fewer tests, while
-other work shared the machine, took 10 minutes 38 seconds.
+Most of the time of ``make coverage`` goes to the C++ compile of the Verilator
+builds. Its wall time, which now includes the SIMT unit, is given in Section
+10.9.
 
 8.2 Exclusions
 --------------
@@ -372,6 +373,9 @@ ttc_warp_sched.sv   default of the warp state case    Its four items cover every
 ttc_top.sv          property p_hold                   Failure action of the four dispatch hold
                                                       assertions, which runs only when one of
                                                       them fails
+ttc_collect_age.sv  order check of the age matrix     Feeds the a_order assertion, and runs only
+                                                      when the allocation order is broken,
+                                                      which the assertion would report
 ==================  ================================  ==========================================
 
 8.3 Functional Cover Points
@@ -478,14 +482,357 @@ checked figure.
 
 Every unit testbench at the full size, the top-level testbench at the small
 size with the 13 tests of Section 8.1, and the top-level testbench at the full
-size with the seven tests of Section 8.5 build and pass in Verilator 5.052. No
-change to the testbenches was needed for this beyond the one the corner-case
-tests were written with. Verilator stops a run at its first ``$error``, where
+size with the seven tests of Section 8.5 build and pass in Verilator 5.052, and
+so does ``tb_simt`` with every run of Section 10.7. No change to the
+testbenches was needed for this beyond the one the corner-case tests were
+written with. Verilator stops a run at its first ``$error``, where
 the simulator counts on, so a failing run in Verilator shows its first error
 only. At the full size the top-level testbench runs at about 70 to 150 cycles a
 second in the unoptimized coverage build.
 
-10. Not Run
+10. SIMT Reconvergence Unit
+===========================
+
+This section is the test plan of the SIMT reconvergence unit. The datasheet
+named here is the Titicaca-OC SIMT Reconvergence Unit Datasheet.
+
+10.1 Environment
+----------------
+
+The testbench ``tb_simt`` drives the launch, event, response and APB ports of
+``ttc_simt_top``. It compares every response and the cycle in which it is
+valid, both ready outputs, ``irq_o``, every register read and every counter
+with the transaction-level model of ``dv/simt/ttc_simt_model_pkg.sv``.
+Requests come from one agent per warp. A random agent answers each response
+with a random event of its group, a stream agent keeps one request in every
+cycle, a spin agent runs a lock hand-over, and the program executor of
+``dv/simt/ttc_simt_exec_pkg.sv`` runs a control-flow program and checks the
+path of every thread and the final memory. A progress monitor checks the
+bound of datasheet Section 7.3 on the model and on the unit in every run.
+
+A run passes with the testbench's pass line and no error line. Every test
+fails when one of its cases is never reached, and a watchdog stops a run in
+which nothing is taken or returned for 4,000 cycles while a request is
+outstanding. The test is selected with ``+test=NAME``, so one build runs every
+test of its size.
+
+10.2 Tests
+----------
+
+The tests are listed in the following table by make target. Every target runs
+at the full size and, as ``test-simt-small-*``, at the small size, except
+where the table says otherwise.
+
+===========================  ===================================================================
+Target                       Stimulus
+===========================  ===================================================================
+test-simt-apb                Reset values, read-write fields with junk in the other bits,
+                             read-only, unmapped and misaligned addresses, partial strobes, a
+                             zero fairness limit, an error set in the cycle of its clear, and
+                             the counters
+test-simt-random             Eight phases of random traffic over both policies and the limits
+                             1, 2, 3, 7, 16 and the maximum, with random response back-pressure
+                             and requests that fail their checks, then a response queue filled
+                             behind a stalled port
+test-simt-fairness           Spin agents on four warps at the limits 1 and the maximum under
+                             both policies, with the longest wait of a thread against N x L
+test-simt-policy-change      CTRL writes every 3 to 30 cycles under random traffic
+test-simt-bssy-waiting       BSSY on a barrier with waiting threads in four outcomes, then
+                             random traffic rich in BSSY and BSYNC
+test-simt-yield              Rotations by YIELD worked by hand, then random traffic rich in
+                             YIELD
+test-simt-empty-launch       Empty launches on every warp, a launch in the last busy cycle of
+                             its warp, then random traffic with 30% empty launches
+test-simt-errors             Every error case under traffic on half of the warps, each error
+                             alone with its warp field and interrupt, an event in the last
+                             busy cycle, and two errors in and around one cycle
+test-simt-reset-traffic      Six resets under traffic, with responses queued or passes in
+                             flight, then a request on every port in the first cycle after
+test-simt-stream             One request per cycle for 2,000 events, each response 6 cycles
+                             after its request. Full size only
+test-simt-first-cycle        Launch, event and APB access in the first cycle after each of
+                             three resets
+test-simt-macros             test-simt-random with the register file macros behind the RAM
+                             wrapper. Full size only
+test-simt-prog-NAME-pP-lL    Program NAME under policy P at fairness limit L, on up to four
+                             warps at once (Section 10.3)
+test-simt-path-faults        The programs without the model, on copies of the RTL that each
+                             hold one deliberate test bug, to show that each form of path
+                             check fails on at least one
+===========================  ===================================================================
+
+10.3 Programs
+-------------
+
+Every program runs under both policies at the limits 1 and 255, except
+exit_region and misnested, which run at 255 only, and spin_lock, which runs at
+1 and 4. At limit 1 every event rotates, which releases a waiting BSYNC early,
+so the EXIT release of exit_region and the deadlock of misnested only happen at
+the largest limit. The small size runs diverge8 in place of diverge32. The
+programs are listed in the following table. A path check compares each
+thread's path with the path it takes when run alone. A shared check, for
+programs whose threads communicate, checks mutual exclusion, one entry per
+thread, the final memory and the paths with spin iterations collapsed.
+
+===================  ===========================================================  ==========
+Program              Control flow                                                 Check
+===================  ===========================================================  ==========
+nested_if            Nested if-else on three bits of a per-thread value           Path
+loop_break           Two nested loops with per-thread trip counts, left by BREAK  Path
+exit_region          Threads that exit inside a region release the others' BSYNC  Path
+spin_lock            Spin lock taken inside a BSSY/BSYNC region, released after   Shared
+                     the BSYNC
+warpsync_reduce      Tree reduction over the warp with WARPSYNC between steps     Shared
+warpsync_disjoint    Two disjoint WARPSYNC sets split by BRX, with a flag from    Shared
+                     one set to the other
+brx_call             Calls and returns through BRX with per-thread targets        Path
+diverge32            32-way BRX to one block per way, then a BRA tree over the    Path
+                     bits of the way
+yield_loop           YIELD in a loop with per-thread trip counts                  Path
+misnested            Two regions whose BSYNCs each half of the warp reaches in    Fault
+                     the other order
+===================  ===========================================================  ==========
+
+10.4 Features and Rules
+-----------------------
+
+The rules of the datasheet are listed in the following table by datasheet
+section, with the tests that check them and the cover points that show that they were hit. Cover
+points are named by covergroup and cross or coverpoint of
+``dv/simt/ttc_simt_cover.sv`` (Section 10.6). "Every test" means every run
+with the model. "None" means that the rule is checked by a directed sequence
+or a compare and has no bin of its own.
+
+========  ==============================  ============================  ==============================
+Section   Rule                            Tests                         Cover point
+========  ==============================  ============================  ==============================
+2         Outputs low in reset, every     test-simt-reset-traffic,      cg_simt_reset.cp_state,
+          port usable in the first        test-simt-first-cycle         cg_simt_first_cycle.cp_port
+          cycle, reset frees every warp
+          and drops every pass
+3, 4.1    Response held until taken,      Every test (hold assertion    cg_simt_held.cp_port,
+          readies low while passes and    and ready check)              cg_simt_resp.x_level_ready
+          responses fill the queue
+4.1       One response per request that   Every test                    cg_simt_outcome.x_op_outcome,
+          passes its checks, in take                                    cg_simt_launch.cp_outcome
+          order, none for one that fails
+4.1       Alternation of the two          Ready check in every test     cg_simt_both.cp_taken
+          request ports
+4.2       Latency 6, one request per      test-simt-stream, latency     None (cycle compare)
+          cycle                           check in every test
+5         The eight operations            test-simt-random,             cg_simt_outcome.x_op_outcome
+                                          test-simt-bssy-waiting,
+                                          test-simt-yield, programs
+6.2       Convergence and sync barrier    test-simt-random,             cg_simt_release.cp_kind
+          releases, BSSY on a barrier     test-simt-bssy-waiting,
+          with waiting threads            programs
+7.1       Rotation, continuation, and     test-simt-random,             cg_simt_rule.x_rule_policy
+          minimum PC or round robin by    test-simt-yield, programs
+          policy                          under both policies
+7.1       Early release by a rotation     test-simt-random,             cg_simt_release.cp_kind
+                                          test-simt-prog-spin-lock      (early)
+7.1       Policy and limit of the take    test-simt-policy-change       cg_simt_ctrl.cp_take
+          cycle
+7.2       Done, fault and empty launch    test-simt-empty-launch,       cg_simt_outcome.x_op_outcome,
+                                          test-simt-errors,             cg_simt_launch.cp_outcome
+                                          test-simt-prog-misnested
+7.3       Progress within N x L passes    test-simt-fairness, the       cg_simt_fairness.x_limit_cause
+                                          monitor in every test
+8         Error cases, sticky bits,       test-simt-errors,             cg_simt_error.x_error_traffic,
+          warp field and interrupt        test-simt-apb                 cg_simt_error.x_error_enabled
+9         Event or launch in the cycle    test-simt-errors,             cg_simt_boundary.cp_port
+          its warp's response is queued   test-simt-empty-launch
+9         EXIT or BREAK removing the      test-simt-prog-exit-region,   cg_simt_release.cp_kind
+          last missing member             test-simt-bssy-waiting        (by_exit, by_break)
+9         Error status write and a new    test-simt-apb                 cg_simt_error.cp_at_clear
+          error in one cycle
+9         Two errors in one cycle         test-simt-errors              cg_simt_error.cp_two
+10        Registers, APB errors and       test-simt-apb, counter check  None (register and counter
+          counters                        after every random phase      values)
+11        Error to irq_o, CTRL write to   Interrupt check in every      cg_simt_ctrl.cp_take
+          the next request                test,
+                                          test-simt-policy-change
+========  ==============================  ============================  ==============================
+
+10.5 Design Review Findings
+---------------------------
+
+Every finding of the SIMT review (design review, Section 3) is listed in the
+following table with the runs that cover it.
+
+=====  =====================================================  ==============================
+ID     Tests                                                  Cover point
+=====  =====================================================  ==============================
+SR-01  test-simt-prog-warpsync-disjoint, test-simt-random     cg_simt_release.cp_kind
+                                                              (sync_partial)
+SR-02  test-simt-prog-spin-lock, test-simt-fairness           cg_simt_release.cp_kind (early)
+SR-03  test-simt-path-faults, every program test              None (path checks)
+SR-04  test-simt-fairness at limits 1 and 255 under both      cg_simt_fairness.x_limit_cause
+       policies
+SR-05  test-simt-errors (every error case under traffic)      cg_simt_error.x_error_traffic
+=====  =====================================================  ==============================
+
+10.6 Cover Points
+-----------------
+
+The covergroups of ``dv/simt/ttc_simt_cover.sv`` are bound into every
+instance of ``ttc_simt_top`` and sample its internal events. A pass is
+followed by its warp from the take to the push of its response, because a
+warp has at most one pass in the unit. The covergroups are listed in the
+following table.
+
+===================  ============================  ==============================================
+Covergroup           Sampled                       Coverpoints and crosses
+===================  ============================  ==============================================
+cg_simt_outcome      Every event response and      Operation by outcome (group, done, fault,
+                     every discarded event         discarded)
+cg_simt_launch       Every launch response and     Outcome (group, done, discarded)
+                     every discarded launch
+cg_simt_rule         Every group response of an    Rule (rotation, continuation, rule 3) by
+                     event                         policy. Rule 3 is the minimum-PC rule under
+                                                   the minimum-PC policy and round robin under
+                                                   the other
+cg_simt_release      Every release                 Convergence release in a BSYNC, BSSY, EXIT or
+                                                   BREAK pass, sync release, sync release while
+                                                   other threads still wait at the sync barrier,
+                                                   early release
+cg_simt_fairness     Every rotation                Limit (1, between, maximum) by cause (limit
+                                                   reached, YIELD)
+cg_simt_error        Every error                   Error by traffic (another pass or response in
+                                                   the unit) and by IRQ_ENABLE, error in the
+                                                   cycle of its clear, two errors in one cycle
+cg_simt_resp         Every cycle with a valid      Queue level (1, between, RespDepth) by
+                     response                      transfer or stall
+cg_simt_held         Every request held because    Port
+                     the queue is full
+cg_simt_both         Every cycle with both         Launch taken, event taken, no room
+                     request ports valid
+cg_simt_boundary     Every request discarded in    Port
+                     the cycle its warp's
+                     response is queued
+cg_simt_ctrl         Every take in the cycle of a  At the write, in the cycle after it
+                     CTRL write or the next
+cg_simt_reset        Every fall of rst_ni after    Idle, passes in flight, responses queued
+                     the first reset
+cg_simt_first_cycle  First cycle after a reset     Launch, event, APB access
+===================  ============================  ==============================================
+
+The counts of test-simt-random at the full size were compared with the
+testbench's own case counts. The rules, releases, early releases, outcomes,
+discarded requests, held cycles and cycles with both ports valid agree.
+
+10.7 Line and Branch Coverage
+-----------------------------
+
+``make coverage`` also builds ``tb_simt`` in Verilator at the full size, at
+the small size, and at the full size with ``dv/simt/simt_macros.f``, which
+puts the ``fakeregfile_32x46`` model behind the RAM wrapper. Every build takes
+``TTC_SIMT_EXEC``, so one build runs both the tests and the programs of its
+size. The full and small builds run every test and every program case of
+Sections 10.2 and 10.3 with seed 1. The macro build runs test-simt-random,
+test-simt-stream and test-simt-reset-traffic. That is 96 runs, each checked
+for its pass line as in the simulator's tests.
+
+The unit is reported and checked apart from the operand collector, whose
+figure of Section 8.1 it leaves unchanged. Its figure counts every RTL file
+that ``rtl/ttc_simt_full.f`` builds, which includes ``ttc_fifo.sv`` and
+``ttc_rst_sync.sv`` as the unit instantiates them. The run fails below 90% of
+lines or of branches, and when one of the unit's files with procedural code
+carries no line point. ``ttc_simt_pkg.sv`` and ``ttc_simt_resp.sv`` hold no
+procedural code. Code in generate branches that no shipped size elaborates
+carries no point and is not measured: the row register of the RAM wrapper's
+macro body (more than 32 warps), the counters without a high half (proof
+size), and the pointer range assertion of ``ttc_simt_select`` (a thread count
+that is not a power of two).
+
+The figures are listed in the following table.
+
+===============================  =====================  =====================  ==========  =============
+Configuration                    Lines                  Branches               Bins        Measured by
+===============================  =====================  =====================  ==========  =============
+Full size, tests and programs    559 of 560 (99.8%)     179 of 180 (99.4%)     111 of 123  make coverage
+Small size, tests and programs   556 of 560 (99.3%)     177 of 180 (98.3%)     109 of 123  make coverage
+Full size with macros            543 of 557 (97.5%)     170 of 176 (96.6%)     97 of 123   make coverage
+All three, the checked figure    562 of 563 (99.8%)     179 of 180 (99.4%)     111 of 123  make coverage
+===============================  =====================  =====================  ==========  =============
+
+The one line and branch missed is the carry into the high half of a counter
+in ``ttc_simt_csr.sv``. It needs 2 to the 32 increments of one counter, which
+no test reaches, so the carry path is not exercised in simulation. It is left
+among the misses and is not excluded.
+
+The exclusions of the unit are listed in the following table. Each is a row of
+``dv/coverage/exclusions.tsv`` with its reason.
+
+==================  ================================  ==========================================
+File                Line                              Reason
+==================  ================================  ==========================================
+ttc_simt_update.sv  failure arm of waits_legal        Feeds the a_row_in_legal and
+                                                      a_rel_wait_legal assertions, and runs
+                                                      only for a wait index past the sync
+                                                      barrier, which they would report
+ttc_simt_update.sv  failure arm of the applied row    Feeds the a_applied_wait_legal invariant,
+                    check                             and runs only for a wait index past the
+                                                      sync barrier, which it would report
+ttc_simt_select.sv  failure arm of waits_legal        Feeds a_wait_legal, same case
+ttc_simt_select.sv  failure arm of one_pc_of          Feeds a_group_one_pc, and runs only for a
+                                                      group whose threads have more than one PC
+ttc_ram_1r1w.sv     row select of the macro read mux  Every shipped size has at most 32 warps,
+                                                      so each RAM is one row of macros and the
+                                                      loop over further rows has no iteration
+==================  ================================  ==========================================
+
+10.8 Cover Points Not Reached
+-----------------------------
+
+The three builds together hit 111 of 123 bins. The 12 bins that are not hit
+cannot occur, and are listed in the following table with the reason.
+
+==========================================  ====================================================
+Bins of cg_simt_outcome.x_op_outcome        Reason
+==========================================  ====================================================
+BRA, BRX, BSSY, BSYNC, BREAK, WARPSYNC and  Done needs every thread exited. An event other than
+YIELD by done                               EXIT leaves every thread of its group ready or
+                                            waiting
+BRA, BRX, BSSY, BREAK and YIELD by fault    Fault needs no ready thread after the pass. These
+                                            operations leave every thread of the group ready,
+                                            and the group of an event is never empty
+==========================================  ====================================================
+
+Some bins are reached by a single test or only a few times. The BREAK that
+removes the last missing member (cg_simt_release, by_break) is hit 3 times,
+by test-simt-bssy-waiting at both sizes and test-simt-small-errors, and by no
+program. The error in the cycle of its clear is hit once at each size, by
+test-simt-apb. A rotation due to the limit at the largest limit is hit only by
+test-simt-fairness and diverge32.
+
+10.9 Run Time
+-------------
+
+From an empty build folder, ``make coverage`` took 8 minutes 19 seconds of
+wall time with three jobs, while other work shared the machine. That covers the
+eleven builds and every run of both blocks. The unit's three builds and 96 runs
+alone took 3 minutes 41 seconds with three jobs, with the operand collector's
+coverage data up to date. Its longest run is test-simt-fairness at the full
+size, which took 45 to 67 seconds in these runs. CI runs ``make coverage`` with one job per core.
+
+10.10 Not Run
+-------------
+
+The following were not run for the unit.
+
+- Functional coverage in the simulator. The simulator compiles the cover
+  module and every SIMT test passes with it, but only Verilator's coverage
+  files are read.
+- Seeds other than 1 in the coverage runs.
+- The macro body with any test other than the three of Section 10.7, and the
+  macro body at the small size.
+- test-simt-path-faults and the efficiency table in Verilator. They check the
+  testbench's path checks, not the RTL.
+- Expression and toggle coverage, and line coverage of continuous
+  assignments.
+
+11. Not Run
 ===========
 
 The following were not run for this plan.

@@ -122,16 +122,30 @@ COV_FULL_DATA := $(COV_DATA)
 
 .PHONY: coverage coverage-report coverage-top-full
 
+# The SIMT runs are defined in coverage_simt.mk, which needs the test lists
+# of dv/simt, so its make reads that file after the Makefile.
 coverage:
 	@mkdir -p $(COV_DIR)
-	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-report
+	@$(MAKE) --no-print-directory -j$(COV_JOBS) -f $(firstword $(MAKEFILE_LIST)) \
+	  -f dv/coverage/coverage_simt.mk coverage-report
 
+# The operand collector and the SIMT unit are reported and checked apart.
+# Both must pass, and the report holds both.
 coverage-report: $(COV_UNIT_DATA) $(COV_TOP_DATA)
 	@$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclusions.tsv \
+	  --title "operand collector" \
 	  --limit $(COV_LIMIT) --misses $(COV_DIR)/misses.txt \
 	  --set units-full $(COV_UNIT_DATA) \
 	  --set top-small $(COV_TOP_DATA) \
-	  > $(COV_DIR)/report.txt; status=$$?; cat $(COV_DIR)/report.txt; exit $$status
+	  > $(COV_DIR)/report.txt; collector=$$?; \
+	$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclusions.tsv \
+	  --title "SIMT reconvergence unit" --expect $(COV_SIMT_FILES) \
+	  --limit $(COV_LIMIT) --misses $(COV_DIR)/misses_simt.txt \
+	  --set simt-full $(COV_SIMT_FULL_DATA) \
+	  --set simt-small $(COV_SIMT_SMALL_DATA) \
+	  --set simt-macros $(COV_SIMT_MACRO_DATA) \
+	  >> $(COV_DIR)/report.txt; simt=$$?; \
+	cat $(COV_DIR)/report.txt; test $$collector = 0 && test $$simt = 0
 
 coverage-top-full: $(COV_FULL_DATA)
 	@$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclusions.tsv \

@@ -11,8 +11,8 @@ only. Functional coverage is read from the covergroup points of the data
 files, because Verilator's get_coverage() returns 0.
 
 The script fails on a missing or empty file, a line it cannot parse, an
-exclusion that does not match exactly one source line, and a combined figure
-below the limit.
+exclusion that does not match exactly one source line, an expected source file
+without a line point, and a combined figure below the limit.
 """
 
 import argparse
@@ -194,8 +194,13 @@ def main():
     parser.add_argument("--prefix", default="rtl/")
     parser.add_argument("--limit", type=float, default=90.0)
     parser.add_argument("--misses", type=pathlib.Path)
+    parser.add_argument("--title", help="block named in the first line of the report")
+    parser.add_argument("--expect", nargs="+", default=[], metavar="FILE",
+                        help="source files that must carry line points")
     args = parser.parse_args()
 
+    if args.title:
+        print(f"coverage of the {args.title}")
     excluded, rows = read_exclusions(args.exclude)
     total = Tally()
     print(f"coverage: {rows} excluded lines, each with its reason in {args.exclude}")
@@ -217,7 +222,8 @@ def main():
 
     print()
     print(f"{'file':<32} {'lines':>16} {'branches':>16}")
-    for name, (lh, la, bh, ba) in sorted(per_file(total).items()):
+    files = per_file(total)
+    for name, (lh, la, bh, ba) in sorted(files.items()):
         bpct = f"{100.0 * bh / ba:5.1f}%" if ba else "    -"
         print(f"{name:<32} {lh:>5}/{la:<5}{100.0 * lh / la:5.1f}% {bh:>5}/{ba:<5}{bpct}")
 
@@ -233,6 +239,9 @@ def main():
         print(f"coverage: lines, branches and bins never hit are listed in {args.misses}")
     if not total.bins:
         fail("no covergroup point in the coverage data")
+    for name in args.expect:
+        if name not in files:
+            fail(f"{name} has no line point in the coverage data")
     if line_pct < args.limit or branch_pct < args.limit:
         print("coverage: FAIL, below the limit")
         sys.exit(1)

@@ -3,3 +3,4 @@ dv/simt/ttc_simt_model_pkg.sv
 dv/simt/ttc_simt_exec_pkg.sv
 dv/simt/ttc_simt_apb_if.sv
 dv/simt/tb_simt.sv
+dv/simt/ttc_simt_cover.sv
