@@ -11,7 +11,7 @@
 
 SBY           ?= sby
 FORMAL_BUILD   = $(abspath $(or $(BUILD),build))/formal
-FORMAL_PROOFS := arb grant hazard dispatch uniform credit
+FORMAL_PROOFS := arb grant hazard dispatch uniform credit simt-order simt-threads
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -71,3 +71,28 @@ formal-credit:
 .PHONY: formal-credit-faults
 formal-credit-faults:
 	formal/credit/faults.sh $(FORMAL_BUILD)
+
+# formal_simt_run: .sby name in formal/simt, tasks. The SIMT proofs share one
+# folder, so each writes to a build folder of its own name.
+define formal_simt_run
+	@mkdir -p $(FORMAL_BUILD)/$(1)
+	@echo "formal $(1) $(2)"
+	@cd formal/simt && $(SBY) -f --prefix $(FORMAL_BUILD)/$(1)/$(1) $(1).sby $(2) \
+	  > $(FORMAL_BUILD)/$(1)/sby.log 2>&1 \
+	  || { grep -E 'summary:|DONE' $(FORMAL_BUILD)/$(1)/sby.log | tail -n 30; \
+	       echo "FAIL formal-$(subst _,-,$(1))"; exit 1; }
+	@grep -E 'DONE|Elapsed clock' $(FORMAL_BUILD)/$(1)/sby.log
+endef
+
+# SIMT unit: one response per accepted request, in order
+formal-simt-order:
+	$(call formal_simt_run,simt_order,prove)
+
+# SIMT unit: group, barrier, progress and fault rules against reference state
+formal-simt-threads:
+	$(call formal_simt_run,simt_threads,prove cover)
+
+# Planted faults of the SIMT proofs, each on its own copy of the RTL
+.PHONY: formal-simt-faults
+formal-simt-faults:
+	formal/simt/faults.sh $(FORMAL_BUILD)

@@ -4,3 +4,4 @@ dv/simt/ttc_simt_exec_pkg.sv
 dv/simt/ttc_simt_apb_if.sv
 dv/simt/tb_simt.sv
 dv/simt/ttc_simt_cover.sv
+-f dv/simt/formal_bind.f
