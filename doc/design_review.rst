@@ -109,26 +109,27 @@ ID     Failing case                                       Severity  Fix         
 =====  =================================================  ========  ==========================================  ==========================================
 SR-01  BRX splits threads 0 to 3, and threads 0 and 2     Serious   Every thread waiting at the sync barrier    test-simt-prog-warpsync-disjoint
        reach WARPSYNC with masks 0x3 and 0xC. With one              keeps its own sync mask, and is released    (two disjoint sets arrive interleaved
-       OR-ed member mask of 0xF, thread 1's arrival                 when every thread of that mask waits there  with a flag between them)
-       releases nobody, while thread 3 spins on a flag              or has exited
-       that thread 1 sets after its WARPSYNC. The warp
+       OR-ed member mask of 0xF, thread 1's arrival                 when every thread of that mask waits there  with a flag between them),
+       releases nobody, while thread 3 spins on a flag              or has exited                               formal-simt-threads (sync release
+       that thread 1 sets after its WARPSYNC. The warp                                                          proved per thread)
        hangs with a thread ready, so no fault is raised
 SR-02  Spin lock inside a BSSY/BSYNC region: the          Serious   A rotation may choose a thread waiting at   test-simt-prog-spin-lock (finishes only
        winner waits at the BSYNC for the spinners,                  a convergence barrier, which releases that  through early releases, counted),
-       which spin on the lock that the winner would                 barrier's waiting threads and removes them  test-simt-fairness
-       release after the BSYNC. A rotation over ready               from its member mask. The sync barrier
-       threads only lets them spin forever                          stays strict
+       which spin on the lock that the winner would                 barrier's waiting threads and removes them  test-simt-fairness, formal-simt-threads
+       release after the BSYNC. A rotation over ready               from its member mask. The sync barrier      (progress over ready and
+       threads only lets them spin forever                          stays strict                                convergence-waiting threads, proved)
 SR-03  The check that every thread's path equals its      Serious   Path equality only for programs whose       test-simt-path-faults (planted faults,
        path run alone fails on every correct run of the             threads do not communicate. Lock and        each form of path check fails on at least
        spin-lock program, because the spin iterations               WARPSYNC programs check mutual exclusion,   one)
        depend on the interleaving                                   one entry per thread, final memory and
                                                                     paths with spin iterations collapsed
-SR-04  The progress bound at 4 threads and a limit of     Minor     The limit width is a configuration field,   test-simt-fairness (bound checked at limit
-       255 is about 1,000 events of at least 9 cycles               2 bits in the proof configuration. The      1 and the maximum)
-       each, far past any bounded proof                             bound is N x L passes of the warp
+SR-04  The progress bound at 4 threads and a limit of     Minor     The limit width is a configuration field,   formal-simt-threads (bound of N x L
+       255 is about 1,000 events of at least 9 cycles               2 bits in the proof configuration. The      passes proved by k-induction with the
+       each, far past any bounded proof                             bound is N x L passes of the warp           pointer-distance lemma),
+                                                                                                                test-simt-fairness (limit 1 and 255)
 SR-05  An event for a free warp is taken and dropped      Minor     Ready never depends on the checks. A        test-simt-errors (every error case under
-       with no response, which breaks "every accepted               failing request is taken, discarded,        traffic)
-       request gets exactly one response". Holding                  counted and flagged. The response rule
+       with no response, which breaks "every accepted               failing request is taken, discarded,        traffic), formal-simt-order (one
+       request gets exactly one response". Holding                  counted and flagged. The response rule      response per accepted request, proved)
        ready low instead would block every warp behind              covers requests that pass the checks
        it
 =====  =================================================  ========  ==========================================  ==========================================
