@@ -355,7 +355,7 @@ Corner-case and rate, full size  1,497 of 1,498 (99.9%)    572 of 576 (99.3%)   
 
 Most of the time of ``make coverage`` goes to the C++ compile of the Verilator
 builds. Its wall time, which now includes the SIMT unit, is given in Section
-10.9.
+10.10.
 
 8.2 Exclusions
 --------------
@@ -806,8 +806,52 @@ program. The error in the cycle of its clear is hit once at each size, by
 test-simt-apb. A rotation due to the limit at the largest limit is hit only by
 test-simt-fairness and diverge32.
 
-10.9 Run Time
--------------
+10.9 Planted Path Faults
+------------------------
+
+``make test-simt-path-faults`` applies each fault of the following table, a
+deliberate test bug, to its own copy of the RTL under
+``build/simt_path_faults`` and runs every case of ``make test-simt-programs``
+on it with ``+no_model``. Only the executor's path checks, the RTL assertions
+and the testbench's limits can then find the fault. The executor names the
+form of each failed check in its error line, and after a wrong group it still
+runs the group's threads from the response's PC, as the fetch side would, so
+that the later checks see the consequences. A run that does not build, passes
+300 s of wall clock or ends without a pass or fail line counts as no catch.
+The target fails when the unmutated copy fails, when a fault is caught by no
+form, or when a form catches no fault. Its 576 simulations take about 2.5
+minutes three at a time, so it is not part of ``make test``.
+
+The faults are listed in the following table. A form marked * was the first
+error of some warp, and a form in parentheses failed only in runs that an
+earlier error or a hang had cut short.
+
+=====================  ===================================================  ============================================
+Fault                  Purpose                                              Forms that fail
+=====================  ===================================================  ============================================
+group_drop_thread      The last thread is left out of every group of two    group* fault
+                       or more
+sync_release_early     The sync barrier releases with one thread of the     sync* memory
+                       sync mask missing
+barrier_release_early  A convergence barrier releases with one member       group* fault path registers memory
+                       missing
+rotation_skip          The rotation scan skips the thread after the         end* (collapsed) (memory) (entries)
+                       pointer
+done_while_waiting     A warp whose threads all wait ends with done         done* fault
+waiting_thread_lost    The last thread is missing from the convergence      group* done* fault* path collapsed
+                       wait decode, so it is never released                 registers memory
+group_ignores_pc       The last thread joins every group while it is        group* path collapsed registers memory
+                       ready, whatever its PC                               exclusion
+=====================  ===================================================  ============================================
+
+The end form fails only on rotation_skip, as a spin_lock run that never ends,
+and the entries form only in those cut runs. The exclusion form fails only on
+group_ignores_pc, where a spinning thread enters the critical section without
+the lock. An early convergence release is found at once only while no rotation
+is due, because a rotation may release such a barrier early.
+
+10.10 Run Time
+--------------
 
 From an empty build folder, ``make coverage`` took 8 minutes 19 seconds of
 wall time with three jobs, while other work shared the machine. That covers the
@@ -816,7 +860,7 @@ alone took 3 minutes 41 seconds with three jobs, with the operand collector's
 coverage data up to date. Its longest run is test-simt-fairness at the full
 size, which took 45 to 67 seconds in these runs. CI runs ``make coverage`` with one job per core.
 
-10.10 Not Run
+10.11 Not Run
 -------------
 
 The following were not run for the unit.
