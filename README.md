@@ -5,7 +5,7 @@
 
 # Titicaca-OC
 
-Version 1.0
+Version 1.1
 
 Titicaca-OC is the operand collector and scalar issue stage of a 32-warp SIMT
 compute unit. It buffers decoded instructions per warp, checks their hazards,
@@ -14,6 +14,10 @@ two SIMD pipelines, an SFU and a load-store unit. Instructions whose sources are
 uniform run on two INT32/binary32 scalar pipelines of its own, and per-register
 uniform tags let a uniform value be stored and read in one quad. It is written
 in SystemVerilog for one 400 MHz clock on ASAP7.
+
+The repository also holds the SIMT reconvergence unit, a companion block that
+is usable on its own (see below). Version 1.1 adds that unit. The operand
+collector is unchanged from version 1.0.
 
 ## Block Diagram
 
@@ -53,12 +57,54 @@ The ports, registers and rules are specified in `doc/interface.rst`, the units
 in `doc/architecture.rst`, and the review findings in `doc/design_review.rst`.
 The C register header is `sw/ttc_regs.h`.
 
+## SIMT Reconvergence Unit
+
+The SIMT reconvergence unit is a companion block with its own top level
+(`ttc_simt_top`), package, file lists, testbench, datasheet and register
+header. It owns the control flow of every thread of a 32-warp compute unit
+and schedules divergent threads independently. Each thread has its own PC,
+so the threads of a warp can run different paths and wait for each other at
+convergence barriers. For every control instruction of a warp, the unit
+returns the next group of threads and its PC to the fetch side. It reuses the
+operand collector's FIFO and reset synchronizer, and adds a one-read
+one-write RAM wrapper that both blocks can use.
+
+```
+ launch ──┐
+          ├──► ttc_simt_intake ──► ttc_simt_state ──► ttc_simt_update ──► ttc_simt_select ──► ttc_simt_resp ──► response
+ event ───┘    (warp states,        (thread and        (event, barrier      (rotation,            (8 entries)
+               credits)              barrier RAMs)       releases)           continuation,
+                                         ▲                                   minimum-PC tree)
+                                         └────────────── row write ◄──────────────┘
+ APB4 ──► ttc_simt_csr ──► policy, fairness limit, counters, errors, irq
+```
+
+- One launch or event taken in every cycle while the response port is ready,
+  and every response 6 cycles after its request. A stalled response port
+  stops intake and never loses a response.
+- Operations BRA, BRX with per-thread targets, BSSY, BSYNC, BREAK, WARPSYNC
+  with per-thread sync masks, YIELD and EXIT, with per-thread predicates.
+- 16 convergence barriers per warp, released when every member waits or has
+  exited, and a strict sync barrier released thread by thread.
+- Group selection by rotation, continuation, and the minimum-PC or
+  round-robin policy. A thread that is ready or waits at a convergence
+  barrier runs within N x L events of its warp (32 x L at full size, L the
+  fairness limit).
+- Requests that fail a check are taken, discarded, counted and flagged, and
+  a deadlock gives a fault response.
+- Thread and barrier rows in RAMs that map to the ASAP7 `fakeregfile_32x46`
+  macros. APB4 registers, 17 counters, error status and an interrupt.
+
+The ports, operations, rules and registers are specified in
+`doc/simt_interface.rst` and the pipeline in `doc/simt_architecture.rst`. The
+C register header is `sw/ttc_simt_regs.h`.
+
 ## Repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, `ttc_full.f` and `ttc_small.f` file lists |
-| `dv/` | Unit, top-level and gate-level testbenches, reference model, traces, coverage, mutants |
+| `rtl/` | RTL, `ttc_full.f` and `ttc_small.f` file lists, and `ttc_simt_full.f`, `ttc_simt_small.f` and `ttc_simt_proof.f` for the SIMT unit |
+| `dv/` | Unit, top-level and gate-level testbenches, reference models, traces, coverage, mutants, and the SIMT unit's testbench, model and program executor in `dv/simt/` |
 | `formal/` | SymbiYosys proofs at the small configuration |
 | `syn/` | Timing constraints, layout settings and the arbiter and register file layout harness |
 | `doc/` | Specification, architecture, design review, verification plan |
@@ -73,23 +119,30 @@ CI runs `.ci/run`, which calls the test command:
 make ci
 ```
 
-`make ci` runs `make lint` (Verilator `-Wall` and slang, both
-configurations), `make test` (unit and top-level tests, which also print the
-measured targets), `make elab` (structural check of the whole design for
-latches, loops, undriven and multiply driven nets), the mutants of every unit,
-`make coverage` (line, branch and functional coverage in Verilator, see
-`doc/verification.rst`) and `make formal` (every proof). The proofs' checkers
-are also bound into every top-level test as concurrent assertions. On an
-otherwise idle machine with eight cores, `.ci/run` on a clean clone took 12
-minutes, of which the proofs took 6.
+`make ci` runs `make lint` (Verilator `-Wall` and slang, every configuration
+of both blocks), `make test` (unit and top-level tests of both blocks, which
+also print the measured targets), `make elab` (structural check of both
+designs for latches, loops, undriven and multiply driven nets), the mutants of
+every unit, `make coverage` (line, branch and functional coverage in
+Verilator, see `doc/verification.rst`) and `make formal` (every proof). The
+proofs' checkers are also bound into every top-level test as concurrent
+assertions. On a machine with eight cores and little other load,
+`.ci/run` on a clean clone with an empty HOME took 20.5 minutes, of which the
+proofs took about 9.
 
-The release checks run outside CI: `make synth` (full size), `make pnr` (the
-layout runs of `syn/README.rst`, then their report), `make equiv` (every routed
-netlist against its RTL), `make gate-sim` and `make gate-reset` (the full-size
-synthesized netlist in simulation) and `make gate-routed` (the routed small
-top level in simulation).
+The release checks run outside CI: `make synth` and `make synth-simt` (full
+size), `make pnr` and `make pnr-simt` (the layout runs of `syn/README.rst`,
+then their report), `make equiv` and `make equiv-simt` (every routed netlist
+against its RTL), `make gate-sim`, `make gate-reset` and `make gate-simt` (the
+full-size synthesized netlists in simulation) and `make gate-routed` and
+`make gate-simt-routed` (the routed small top levels in simulation). The
+SIMT unit's planted path faults (`make test-simt-path-faults`) and its
+efficiency table (`make test-simt-efficiency`) also run outside CI. The
+commands of the team's own tools are kept in `tools/` (see `tools/README.rst`).
 
 ## Measured Results
+
+### Operand Collector
 
 The results below were measured on this repository with the make target named
 in each row. Targets (a) to (c) are the requirements' figures. Slacks are in
@@ -116,7 +169,7 @@ clock.
 | Scalar credit returned by the writeback unit, small configuration | by the 90th cycle without one, proved by induction and reached by a cover | proved | `make formal-credit` |
 | A set U bit gives one value in every lane, stored and capture forms, small configuration | proved by induction | proved | `make formal-uniform` |
 | All proofs side by side | every proof passes in 15.1 min (with other jobs at a load average near 15) | | `make -j3 formal SBY="sby -j 2"` |
-| Mutants | 30 drawn, 29 killed by their unit test, 1 proved equivalent | every mutant killed or proved | `make mutants` |
+| Mutants | 30 drawn, 29 killed by their unit test, 1 proved equivalent | every mutant killed or proved | `make mutants-ci UNITS="frontend collect arb spipe wb"` |
 | Synthesis, full size, ASAP7 RVT slow corner | 498,334 cells (256 macros), met with 60 ps by the layout estimate | 400 MHz | `make synth` |
 | Layout, 11 unit runs and the small whole block, WC and BC | every net routed, 0 router DRC violations, no negative setup or hold slack in any run | routed, no DRC violation, no negative slack | `make pnr` |
 | Layout of the scalar pipeline, full width | setup +314.4 (WC) and +1075.9 (BC), hold +34.7 and +12.6, 8,879 cells, 1,093 um2 | no negative slack | `make pnr-spipe` |
@@ -136,7 +189,69 @@ trace run. IPC is instructions over the cycles of the whole run, including the
 same reset and register setup in every mode. All runs use seed 1. The runs of
 each unit and their sizes are listed in `syn/README.rst`.
 
+### SIMT Reconvergence Unit
+
+The results below were measured on this repository with the make target named
+in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
+2,500 ps clock. All simulation runs use seed 1.
+
+| Result | Figure | Target | Measured by |
+|---|---|---|---|
+| Throughput and latency, stream of one request per cycle, response port always ready | 2,236 consecutive cycles with a take, 2,279 of 2,279 responses exactly 6 cycles after their request | one per cycle for at least 1,000 cycles, latency 6 | `make test-simt-stream` |
+| Directed and random top-level tests against the reference model, full and small size | 22 of 22 pass (11 tests at full size, 10 at the small size, and the random test with the macro models) | pass | `make test-simt` |
+| Program tests with path checks, both policies, full and small size | 72 of 72 runs pass | pass | `make test-simt-programs` |
+| Planted path faults, programs run without the model | 7 faults, each caught, and each of the 11 check forms fails on at least one | each form fails on at least one fault | `make test-simt-path-faults` |
+| Mutants of the SIMT unit | 30 drawn, 29 killed by their test, 1 proved equivalent | every mutant killed or proved | `make mutants-ci UNITS="simt_intake simt_state simt_update simt_select simt_csr"` |
+| Line coverage of the SIMT unit's RTL, its tests at full and small size and with the macros | 99.8% (562 of 563) | at least 90% | `make coverage` |
+| Branch coverage, same runs | 99.4% (179 of 180) | at least 90% | `make coverage` |
+| Functional cover points | 111 of 123 bins, the other 12 unreachable (`doc/verification.rst`, Section 10) | unreached bins listed with reasons | `make coverage` |
+| Every accepted request gets one response in order, a discarded one none, proof configuration | proved by k-induction (depth 2) | proved | `make formal-simt-order` |
+| Group, barrier release, forward progress (N x L passes) and fault rules, and agreement of every response and written row with a reference pass, proof configuration | proved by k-induction (depth 7). Covers reach a WARPSYNC release, a divergence, a convergence release, an early release by rotation, a full queue and a fault within 26 steps | proved | `make formal-simt-threads` |
+| Planted faults of the SIMT proofs | 16 of 16 caught | every fault caught | `make formal-simt-faults` |
+| Synthesis, full size, ASAP7 RVT slow corner | 62,354 cells (60 fakeregfile_32x46 macros), 14,229 um2, met with 165 ps by the layout estimate. Before repair the worst path (group select, stage 3) has +56.8 ps | 400 MHz, no path missing 2,500 ps before repair | `make synth-simt` |
+| Layout of the small whole unit with 7 macros | setup +451.4 (WC) and +875.1 (BC), hold +38.2 and +10.5, 18,535 cells placed, 3,119 um2 | routed, no DRC violation, no negative slack | `make pnr-simt_small` |
+| Layout of the event update, full size | setup +1197.3 and +1467.8, hold +25.9 and +4.0, 38,390 cells placed, 4,520 um2 | no negative slack | `make pnr-simt_update` |
+| Layout of the minimum-PC tree, full size | setup +519.4 and +1192.5, hold +55.8 and +16.3, 7,425 cells placed, 785 um2 | no negative slack | `make pnr-simt_min_tree` |
+| Layout of group select, full size | setup +507.4 and +1144.5, hold +22.6 and +10.0, 43,572 cells placed, 5,232 um2 | no negative slack | `make pnr-simt_select` |
+| Layout of the intake, registers and response queue, full size | worst setup +694.7 (registers, WC), worst hold +13.5 (response queue, WC) | no negative slack | `make pnr-simt_intake`, `pnr-simt_csr`, `pnr-simt_resp` |
+| Every SIMT layout run | every net routed, 0 router DRC violations, every port with a minimum and a maximum delay | | `make pnr-simt` |
+| Equivalence of the 7 routed netlists and the full-size synthesized netlist against the RTL | 8 of 8 proved | every netlist proved | `make equiv-simt` |
+| Gate-level random test, full-size synthesized netlist | pass, 24,212 cycles and 14,091 responses as in RTL | pass | `make gate-simt` |
+| Reset from unknown values, full-size synthesized netlist | every control output known after reset (836 checks) | every control output known | `make gate-simt` |
+| Gate-level random test, routed small unit | pass, 18,062 cycles as in RTL | pass | `make gate-simt-routed` |
+
+The SIMD efficiency is the number of active threads summed over the group
+responses, divided by the number of group responses, from the unit's own
+counters over every warp that runs the program. The figures of `make
+test-simt-efficiency` are listed in the following table. Spin-lock programs
+count spinning threads as active.
+
+| Program | Policy | Limit | Groups | Active threads | SIMD efficiency | Rotations | Early releases |
+|---|---|---|---|---|---|---|---|
+| nested_if | minimum PC | 255 | 84 | 1,151 | 13.70 | 0 | 0 |
+| nested_if | round robin | 255 | 84 | 1,151 | 13.70 | 0 | 0 |
+| loop_break | minimum PC | 255 | 320 | 3,587 | 11.21 | 0 | 0 |
+| loop_break | round robin | 255 | 344 | 3,587 | 10.43 | 0 | 0 |
+| exit_region | minimum PC | 255 | 44 | 689 | 15.66 | 0 | 0 |
+| exit_region | round robin | 255 | 44 | 689 | 15.66 | 0 | 0 |
+| spin_lock | minimum PC | 4 | 8,944 | 179,072 | 20.02 | 2,232 | 124 |
+| spin_lock | round robin | 4 | 512 | 4,480 | 8.75 | 124 | 124 |
+| warpsync_reduce | minimum PC | 255 | 68 | 1,536 | 22.59 | 0 | 0 |
+| warpsync_reduce | round robin | 255 | 68 | 1,536 | 22.59 | 0 | 0 |
+| warpsync_disjoint | minimum PC | 255 | 40 | 416 | 10.40 | 0 | 0 |
+| warpsync_disjoint | round robin | 255 | 40 | 416 | 10.40 | 0 | 0 |
+| brx_call | minimum PC | 255 | 104 | 1,200 | 11.54 | 0 | 0 |
+| brx_call | round robin | 255 | 102 | 1,200 | 11.76 | 0 | 0 |
+| diverge32 | minimum PC | 255 | 888 | 2,880 | 3.24 | 0 | 0 |
+| diverge32 | round robin | 255 | 1,235 | 2,880 | 2.33 | 4 | 4 |
+| yield_loop | minimum PC | 255 | 86 | 1,620 | 18.84 | 32 | 2 |
+| yield_loop | round robin | 255 | 92 | 1,620 | 17.61 | 32 | 8 |
+| misnested | minimum PC | 255 | 20 | 512 | 25.60 | 0 | 0 |
+| misnested | round robin | 255 | 20 | 512 | 25.60 | 0 | 0 |
+
 ## Known Issues
+
+### Operand Collector
 
 - Target (a) is met over the five kernels together, but the 256-bin histogram
   alone reaches 20.4%, because few of its instructions have uniform sources.
@@ -215,3 +330,58 @@ each unit and their sizes are listed in `syn/README.rst`.
 - `ttc_age_matrix` (warp launch order) and `ttc_collect_age` (collector
   allocation order) are two age matrices with different interfaces, and
   `ttc_vcu` and `ttc_scu` repeat their read-request logic.
+
+### SIMT Reconvergence Unit
+
+- The full unit (62,354 cells) is past the 40,000 cells of one layout run, so
+  it is laid out whole at the small size and unit by unit at full size. The
+  full-size state RAMs (60 `fakeregfile_32x46` macros) are never placed. A run
+  of them failed twice, once on routing congestion at 40% use and once with
+  750 router DRC violations on a 220 by 220 um die, and was taken out of the
+  layout runs. Paths between units at full size are timed only by the
+  synthesis estimate.
+- The small whole unit and the full-size synthesized netlist are proved
+  equivalent with the checker's control rule off, for the same reason as the
+  operand collector's top level.
+- Hold at BC in the layout of the event update is only +4.0 ps.
+- The layout report's check that every port has a minimum and a maximum delay
+  was added with the SIMT runs. Of the operand collector's runs, only
+  `rst_sync` was run again under it.
+- The carry into a counter's high half is reached by no test, because it
+  needs 2^32 events, so it is the one line and branch that coverage misses.
+  High halves are read in the tests only while they are zero.
+- A BREAK that removes the last missing member of a barrier is reached only in
+  the random tests (three times), not by a program.
+- The program tests launch full masks only. Partial launch masks run in the
+  random tests.
+- `exit_region` and `misnested` run at limit 255 only, because at limit 1 every
+  pass rotates and releases the BSYNC early, so neither the EXIT release nor
+  the deadlock can happen. `spin_lock` does not run at limit 255, where it
+  needs up to N x N x L events.
+- The path checks cannot tell an early release from a faulty release while a
+  rotation is due in every pass (limit 1, or after YIELD). The end form is
+  caught only by one fault, as a run that never ends, and the exclusion form
+  only by one fault. The path faults run on seed 1 only.
+- Every simulation test runs on seed 1. Counters are compared with the model
+  while the unit is idle, `irq_o` is not checked in the two cycles after a
+  write of IRQ_ENABLE or ERR_STATUS, and the CTRL limit bits above the limit
+  width are not simulated, because only the proof configuration has them.
+- Gate-level runs have zero delay, typical-corner cell models and no SDF, and
+  run one test with one seed. The reset check drives unknown inputs only in
+  the first four reset cycles and checks control outputs only.
+- The SIMD efficiency of `spin_lock` counts spinning threads as active.
+- The mis-nested program ends in a fault only at limits where a rotation is
+  not due in every pass. At limit 1 every pass rotates and releases its
+  barriers early, as the datasheet states, so it runs past them instead.
+- The proofs run at the proof configuration only (2 warps, 4 threads, 2
+  barriers, a 2-bit limit). With 4 threads the minimum-PC tournament has one
+  group, so its second level is checked in full-size simulation only. The
+  register block and the macro body of the RAM wrapper are not proved, and the
+  proofs reset only at the start.
+- The progress bound is proved for a constant limit. A limit change starts the
+  warp's counts again. The bound itself never failed on a planted fault,
+  because the reference agreement fails first, and three of the planted faults
+  fail only the induction step, not a run from reset.
+- The proofs' checkers compare a warp's state RAM rows with their reference
+  one warp per cycle in turn in simulation. The properties themselves are
+  checked at every pass.
