@@ -17,15 +17,16 @@ FORMAL_PROOFS := arb grant hazard dispatch uniform credit simt-order simt-thread
 
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
-# formal_run: proof folder, .sby name, tasks (all when empty)
+# formal_run: proof folder, .sby name, tasks (all when empty), build folder
+# and target name when the proof folder holds more than one proof
 define formal_run
-	@mkdir -p $(FORMAL_BUILD)/$(1)
-	@echo "formal $(1) $(3)"
-	@cd formal/$(1) && $(SBY) -f --prefix $(FORMAL_BUILD)/$(1)/$(2) $(2).sby $(3) \
-	  > $(FORMAL_BUILD)/$(1)/sby.log 2>&1 \
-	  || { grep -E 'summary:|DONE' $(FORMAL_BUILD)/$(1)/sby.log | tail -n 30; \
-	       echo "FAIL formal-$(1)"; exit 1; }
-	@grep -E 'DONE|Elapsed clock' $(FORMAL_BUILD)/$(1)/sby.log
+	@mkdir -p $(FORMAL_BUILD)/$(or $(4),$(1))
+	@echo "formal $(or $(4),$(1)) $(3)"
+	@cd formal/$(1) && $(SBY) -f --prefix $(FORMAL_BUILD)/$(or $(4),$(1))/$(2) $(2).sby $(3) \
+	  > $(FORMAL_BUILD)/$(or $(4),$(1))/sby.log 2>&1 \
+	  || { grep -E 'summary:|DONE' $(FORMAL_BUILD)/$(or $(4),$(1))/sby.log | tail -n 30; \
+	       echo "FAIL formal-$(subst _,-,$(or $(4),$(1)))"; exit 1; }
+	@grep -E 'DONE|Elapsed clock' $(FORMAL_BUILD)/$(or $(4),$(1))/sby.log
 endef
 
 # Single grant and grant bounds of the bank arbiter
@@ -72,25 +73,13 @@ formal-credit:
 formal-credit-faults:
 	formal/credit/faults.sh $(FORMAL_BUILD)
 
-# formal_simt_run: .sby name in formal/simt, tasks. The SIMT proofs share one
-# folder, so each writes to a build folder of its own name.
-define formal_simt_run
-	@mkdir -p $(FORMAL_BUILD)/$(1)
-	@echo "formal $(1) $(2)"
-	@cd formal/simt && $(SBY) -f --prefix $(FORMAL_BUILD)/$(1)/$(1) $(1).sby $(2) \
-	  > $(FORMAL_BUILD)/$(1)/sby.log 2>&1 \
-	  || { grep -E 'summary:|DONE' $(FORMAL_BUILD)/$(1)/sby.log | tail -n 30; \
-	       echo "FAIL formal-$(subst _,-,$(1))"; exit 1; }
-	@grep -E 'DONE|Elapsed clock' $(FORMAL_BUILD)/$(1)/sby.log
-endef
-
 # SIMT unit: one response per accepted request, in order
 formal-simt-order:
-	$(call formal_simt_run,simt_order,prove)
+	$(call formal_run,simt,simt_order,prove,simt_order)
 
 # SIMT unit: group, barrier, progress and fault rules against reference state
 formal-simt-threads:
-	$(call formal_simt_run,simt_threads,prove cover)
+	$(call formal_run,simt,simt_threads,prove cover,simt_threads)
 
 # Planted faults of the SIMT proofs, each on its own copy of the RTL
 .PHONY: formal-simt-faults
