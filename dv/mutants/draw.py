@@ -19,6 +19,8 @@ import pathlib
 import re
 import subprocess
 
+from run import sources_of
+
 ROOT = pathlib.Path(__file__).resolve().parents[2]
 HERE = ROOT / "dv" / "mutants"
 TABLE = HERE / "mutants.tsv"
@@ -171,23 +173,10 @@ def read_rows(path):
                                    delimiter="\t"))
 
 
-def sources_of(filelist):
-    """Tokens of a file list, with the lists it includes by -f read in place."""
-    tokens = filelist.read_text().split()
-    sources = []
-    while tokens:
-        token = tokens.pop(0)
-        if token == "-f" and tokens:
-            sources += sources_of(ROOT / tokens.pop(0))
-        else:
-            sources.append(token)
-    return sources
-
-
 def unit_test(relative, tests):
     for name in tests:
         folder = TEST_LISTS.get(name, name)
-        if relative in sources_of(ROOT / "dv" / folder / f"{folder}.f"):
+        if relative in sources_of(f"dv/{folder}/{folder}.f"):
             return f"tb_{name}"
     return "tb_top"
 
