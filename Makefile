@@ -10,8 +10,9 @@ include tools/tools.mk
 include dv/mutants/mutants.mk
 include tools/netlist.mk
 include formal/formal.mk
-include dv/coverage/coverage.mk
 include dv/simt/simt.mk
+include dv/coverage/coverage.mk
+include dv/coverage/coverage_simt.mk
 
 BUILD       ?= build
 SEED        ?= 1

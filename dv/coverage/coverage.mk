@@ -122,12 +122,11 @@ COV_FULL_DATA := $(COV_DATA)
 
 .PHONY: coverage coverage-report coverage-top-full
 
-# The SIMT runs are defined in coverage_simt.mk, which needs the test lists
-# of dv/simt, so its make reads that file after the Makefile.
+# The SIMT runs are defined in coverage_simt.mk, which the Makefile includes
+# after this file and the SIMT test lists.
 coverage:
 	@mkdir -p $(COV_DIR)
-	@$(MAKE) --no-print-directory -j$(COV_JOBS) -f $(firstword $(MAKEFILE_LIST)) \
-	  -f dv/coverage/coverage_simt.mk coverage-report
+	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-report
 
 # The operand collector and the SIMT unit are reported and checked apart.
 # Both must pass, and the report holds both.

@@ -3,9 +3,9 @@
 # Coverage builds and runs of the SIMT unit
 # ============================================================================
 
-# The SIMT test lists come from dv/simt/simt.mk and dv/simt/programs.mk, which
-# the Makefile includes after coverage.mk. The coverage target therefore
-# reads this file last, in its own make (see coverage.mk).
+# The SIMT test lists come from dv/simt/simt.mk and dv/simt/programs.mk, and
+# the builds and runs from coverage.mk, so the Makefile includes this file
+# after all three.
 ifndef SIMT_TESTS
 $(error coverage_simt.mk needs the SIMT test lists of dv/simt/simt.mk)
 endif
