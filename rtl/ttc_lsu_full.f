@@ -1,0 +1,14 @@
+rtl/ttc_pkg.sv
+rtl/ttc_lsu_pkg.sv
+rtl/ttc_fifo.sv
+rtl/ttc_rst_sync.sv
+rtl/ttc_ram_sp.sv
+rtl/ttc_lsu_intake.sv
+rtl/ttc_lsu_smem.sv
+rtl/ttc_lsu_coalesce.sv
+rtl/ttc_lsu_track.sv
+rtl/ttc_lsu_axi.sv
+rtl/ttc_lsu_gather.sv
+rtl/ttc_lsu_wb.sv
+rtl/ttc_lsu_csr.sv
+rtl/ttc_lsu_top.sv
