@@ -474,8 +474,7 @@ Global load or store, request taken to its first AR or AW valid     5
 Global load or store, request taken to its k-th AR or AW valid      4 + k
 Last R beat of a global load taken to ``wb_valid_o``                4
 Response taken to AR or AW valid of the request it released         3
-Fence of a warp with no incomplete access, request taken to          3
-``wb_valid_o``
+Fence of a warp with nothing incomplete, taken to ``wb_valid_o``    3
 Last earlier load's writeback taken to the fence's ``wb_valid_o``    2
 Last earlier B response taken to the fence's ``wb_valid_o``          3
 ==================================================================  ========
