@@ -4,6 +4,8 @@ rtl/ttc_fifo.sv
 rtl/ttc_rst_sync.sv
 rtl/ttc_ram_sp.sv
 rtl/ttc_lsu_intake.sv
+rtl/ttc_lsu_smem_select.sv
+rtl/ttc_lsu_smem_bank.sv
 rtl/ttc_lsu_smem.sv
 rtl/ttc_lsu_coalesce.sv
 rtl/ttc_lsu_track.sv

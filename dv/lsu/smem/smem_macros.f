@@ -1,0 +1,3 @@
++define+TTC_ASAP7_MACROS
+dv/models/fakeram7_256x32.sv
+-f dv/lsu/smem/smem.f
