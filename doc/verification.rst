@@ -757,7 +757,7 @@ All three, the checked figure    562 of 563 (99.8%)     179 of 180 (99.4%)     1
 ===============================  =====================  =====================  ==========  =============
 
 The one line and branch missed is the carry into the high half of a counter
-in ``ttc_simt_csr.sv``. It needs 2 to the 32 increments of one counter, which
+in ``ttc_counter_bank.sv``. It needs 2 to the 32 increments of one counter, which
 no test reaches, so the carry path is not exercised in simulation. It is left
 among the misses and is not excluded.
 

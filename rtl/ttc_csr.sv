@@ -47,8 +47,6 @@ module ttc_csr
   // verilog_format: off
   localparam int unsigned OffsetWidth = 12;
 
-  typedef logic [OffsetWidth-1:0] offset_t;
-  typedef logic [ApbDataWidth-1:0] data_t;
   typedef logic [NumErrors-1:0] err_t;
   // verilog_format: on
 
@@ -69,61 +67,78 @@ module ttc_csr
   localparam logic [ModeScalWidth-1:0] ScalReserved = 2'd3;
   // verilog_format: on
 
-  // Counter window: index in offset bits [7:3], high half in bit 2
-  // verilog_format: off
-  localparam int unsigned CntIndexLsb = 3;
-  localparam int unsigned CntSlotWidth = 5;
-  localparam int unsigned CntHighBit = 2;
-  localparam int unsigned CntWindowLsb = 8;
-  localparam int unsigned CntWindowWidth = OffsetWidth - CntWindowLsb;
-  localparam logic [CntWindowWidth-1:0] CntWindow = RegCntBase[OffsetWidth-1:CntWindowLsb];
-  // verilog_format: on
-
   // ==========================================================================
   // Address decode
   // ==========================================================================
 
-  offset_t offset;
-  logic    access;
-  logic    sel_id;
-  logic    sel_mode;
-  logic    sel_status;
-  logic    sel_err_status;
-  logic    sel_err_enable;
-  logic    sel_cnt_ctrl;
-  logic    sel_cnt;
-  logic    mapped;
-  logic    read_only;
-  logic    mode_refused;
-  logic    error;
-  logic    write_ok;
-  logic    read_ok;
+  // verilog_format: off
+  localparam int unsigned NumRegs       = 6;
+  localparam int unsigned SelId         = 0;
+  localparam int unsigned SelMode       = 1;
+  localparam int unsigned SelStatus     = 2;
+  localparam int unsigned SelErrStatus  = 3;
+  localparam int unsigned SelErrEnable  = 4;
+  localparam int unsigned SelCntCtrl    = 5;
 
-  assign offset = paddr_i[OffsetWidth-1:0];
-  assign access = psel_i && penable_i;
+  // Highest select first
+  localparam logic [NumRegs-1:0][OffsetWidth-1:0] RegOffsets = {
+    RegCntCtrl, RegErrEnable, RegErrStatus, RegStatus, RegMode, RegId
+  };
+  localparam logic [NumRegs-1:0] RegReadOnly = 6'b00_0101;
 
-  // Full-offset compares also refuse misaligned addresses.
-  assign sel_id = (offset == RegId);
-  assign sel_mode = (offset == RegMode);
-  assign sel_status = (offset == RegStatus);
-  assign sel_err_status = (offset == RegErrStatus);
-  assign sel_err_enable = (offset == RegErrEnable);
-  assign sel_cnt_ctrl = (offset == RegCntCtrl);
-  assign sel_cnt        = (offset[OffsetWidth-1:CntWindowLsb] == CntWindow)
-                       && (offset[1:0] == 2'b00)
-                       && (offset[CntIndexLsb+:CntSlotWidth] < CntSlotWidth'(NumCounters));
+  typedef logic [NumRegs-1:0] sel_t;
+  // verilog_format: on
 
-  assign mapped    = sel_id || sel_mode || sel_status || sel_err_status || sel_err_enable
-                  || sel_cnt_ctrl || sel_cnt;
-  assign read_only = sel_id || sel_status || sel_cnt;
+  sel_t                                 sel;
+  logic                                 sel_mode;
+  logic                                 sel_err_status;
+  logic                                 sel_err_enable;
+  logic                                 sel_cnt_ctrl;
+  logic                                 sel_cnt;
+  logic                                 mode_refused;
+  logic                                 write_ok;
+  logic                                 read_ok;
+  logic [NumRegs-1:0][ApbDataWidth-1:0] reg_data;
+
+  assign sel_mode       = sel[SelMode];
+  assign sel_err_status = sel[SelErrStatus];
+  assign sel_err_enable = sel[SelErrEnable];
+  assign sel_cnt_ctrl   = sel[SelCntCtrl];
 
   assign mode_refused = sel_mode
                      && (!idle_i || (pwdata_i[ModeScalLsb+:ModeScalWidth] == ScalReserved));
 
-  assign error = !mapped || (pwrite_i && (read_only || (pstrb_i != '1) || mode_refused));
-
-  assign write_ok = access && pwrite_i && !error;
-  assign read_ok = access && !pwrite_i && !error;
+  ttc_apb_decode #(
+    .AddrWidth   (ApbAddrWidth),
+    .DataWidth   (ApbDataWidth),
+    .OffsetWidth (OffsetWidth),
+    .NumRegs     (NumRegs),
+    .RegOffsets  (RegOffsets),
+    .RegReadOnly (RegReadOnly),
+    .CntBase     (RegCntBase),
+    .NumCounters (NumCounters)
+  ) u_decode (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .psel_i      (psel_i),
+    .penable_i   (penable_i),
+    .pwrite_i    (pwrite_i),
+    .paddr_i     (paddr_i),
+    .pwdata_i    (pwdata_i),
+    .pstrb_i     (pstrb_i),
+    .pprot_i     (pprot_i),
+    .prdata_o    (prdata_o),
+    .pslverr_o   (pslverr_o),
+    .refuse_i    (mode_refused),
+    .sel_o       (sel),
+    .sel_cnt_o   (sel_cnt),
+    .cnt_index_o (cnt_rd_index_o),
+    .cnt_high_o  (cnt_rd_high_o),
+    .write_ok_o  (write_ok),
+    .read_ok_o   (read_ok),
+    .reg_data_i  (reg_data),
+    .cnt_data_i  (cnt_rd_data_i)
+  );
 
   // ==========================================================================
   // Mode
@@ -192,59 +207,28 @@ module ttc_csr
   assign cnt_enable_o   = cnt_enable_q;
   assign cnt_clear_o    = write_ok && sel_cnt_ctrl && pwdata_i[CntCtrlClearBit];
   assign cnt_rd_valid_o = read_ok && sel_cnt;
-  assign cnt_rd_index_o = offset[CntIndexLsb+:CntIndexWidth];
-  assign cnt_rd_high_o  = offset[CntHighBit];
 
   // ==========================================================================
   // Read data and response
   // ==========================================================================
 
-  data_t read_data;
-
   always_comb begin
-    read_data = '0;
-    if (sel_id) begin
-      read_data = IdValue;
-    end
-    if (sel_mode) begin
-      read_data[ModeScalLsb+:ModeScalWidth] = mode_q.scal_mode;
-      read_data[ModeOverflowBit]            = mode_q.overflow_en;
-      read_data[ModeCompressBit]            = mode_q.compress_en;
-      read_data[ModeFtzBit]                 = mode_q.ftz;
-    end
-    if (sel_status) begin
-      read_data[StatusIdleBit] = idle_i;
-    end
-    if (sel_err_status) begin
-      read_data[NumErrors-1:0] = err_status_q;
-    end
-    if (sel_err_enable) begin
-      read_data[NumErrors-1:0] = err_enable_q;
-    end
-    if (sel_cnt_ctrl) begin
-      read_data[CntCtrlEnableBit] = cnt_enable_q;
-    end
-    if (sel_cnt) begin
-      read_data = cnt_rd_data_i;
-    end
+    reg_data                                      = '0;
+    reg_data[SelId]                               = IdValue;
+    reg_data[SelMode][ModeScalLsb+:ModeScalWidth] = mode_q.scal_mode;
+    reg_data[SelMode][ModeOverflowBit]            = mode_q.overflow_en;
+    reg_data[SelMode][ModeCompressBit]            = mode_q.compress_en;
+    reg_data[SelMode][ModeFtzBit]                 = mode_q.ftz;
+    reg_data[SelStatus][StatusIdleBit]            = idle_i;
+    reg_data[SelErrStatus][NumErrors-1:0]         = err_status_q;
+    reg_data[SelErrEnable][NumErrors-1:0]         = err_enable_q;
+    reg_data[SelCntCtrl][CntCtrlEnableBit]        = cnt_enable_q;
   end
-
-  assign prdata_o  = read_ok ? read_data : '0;
-  assign pslverr_o = access && error;
 
   // Every access completes in its first access cycle. Ready follows the
   // synchronized reset directly, so that an access in the first cycle after
   // reset also has no wait state.
-  assign pready_o  = rst_ni;
-
-  // Upper address bits belong to the interconnect, and protection is not
-  // checked.
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [ApbAddrWidth-1:0] paddr_unused;
-  logic [             2:0] pprot_unused;
-  assign paddr_unused = paddr_i;
-  assign pprot_unused = pprot_i;
-  /* verilator lint_on UNUSEDSIGNAL */
+  assign pready_o = rst_ni;
 
   // ==========================================================================
   // Assertions
@@ -252,24 +236,11 @@ module ttc_csr
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  a_enable_needs_select : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    penable_i |-> psel_i);
-
-  a_setup_then_access : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && !penable_i |=> psel_i && penable_i);
-
-  a_access_then_idle_or_setup : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i |=> !penable_i);
-
-  a_access_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && !penable_i
-    |=> $stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i));
-
   a_mode_legal : assert property (@(posedge clk_i) disable iff (!rst_ni)
     mode_q.scal_mode != ttc_scal_mode_e'(ScalReserved));
 
   a_mode_changes_when_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    mode_q != $past(mode_q) |-> $past(idle_i && access && pwrite_i));
+    mode_q != $past(mode_q) |-> $past(idle_i && write_ok));
 
   a_irq_tracks_status : assert property (@(posedge clk_i) disable iff (!rst_ni)
     irq_o == |(err_status_q & err_enable_q));

@@ -39,19 +39,12 @@ module ttc_simt_csr
 
   // verilog_format: off
   localparam int unsigned OffsetWidth  = ApbAddrWidth;
-  localparam int unsigned HalfWidth    = ApbDataWidth;
   localparam int unsigned CounterWidth = Cfg.CounterWidth;
-  localparam bit          HasHighHalf  = CounterWidth > HalfWidth;
-  localparam int unsigned LowWidth     = HasHighHalf ? HalfWidth : CounterWidth;
-  localparam int unsigned HighWidth    = HasHighHalf ? CounterWidth - HalfWidth : 1;
   localparam int unsigned LimitWidth   = Cfg.LimitWidth;
   localparam int unsigned IncWidth     = (ActiveWidth > ReleaseWidth) ? ActiveWidth : ReleaseWidth;
 
-  typedef logic [OffsetWidth-1:0]  offset_t;
   typedef logic [ApbDataWidth-1:0] data_t;
   typedef logic [NumErrors-1:0]    err_t;
-  typedef logic [LowWidth-1:0]     low_t;
-  typedef logic [HighWidth-1:0]    high_t;
   typedef logic [IncWidth-1:0]     inc_t;
   // verilog_format: on
 
@@ -77,69 +70,84 @@ module ttc_simt_csr
   localparam limit_t LimitMax = limit_t'((2 ** LimitWidth) - 1);
   // verilog_format: on
 
-  // Counter window: index in offset bits [7:3], high half in bit 2
-  // verilog_format: off
-  localparam int unsigned CntIndexLsb    = 3;
-  localparam int unsigned CntIndexWidth  = $clog2(NumCounters);
-  localparam int unsigned CntHighBit     = 2;
-  localparam int unsigned CntWindowLsb   = 8;
-  localparam int unsigned CntWindowWidth = OffsetWidth - CntWindowLsb;
-  localparam logic [CntWindowWidth-1:0] CntWindow = RegCntBase[OffsetWidth-1:CntWindowLsb];
-
-  typedef logic [CntIndexWidth-1:0] cnt_index_t;
-  // verilog_format: on
-
   // ==========================================================================
   // Address decode
   // ==========================================================================
 
-  offset_t    offset;
-  cnt_index_t cnt_index;
-  logic       cnt_high;
-  logic       access;
-  logic       sel_id;
-  logic       sel_ctrl;
-  logic       sel_status;
-  logic       sel_err_status;
-  logic       sel_irq_enable;
-  logic       sel_cnt_ctrl;
-  logic       sel_config;
-  logic       sel_cnt;
-  logic       mapped;
-  logic       read_only;
-  logic       ctrl_refused;
-  logic       error;
-  logic       write_ok;
-  logic       read_ok;
+  // verilog_format: off
+  localparam int unsigned CntIndexWidth = $clog2(NumCounters);
+  localparam int unsigned NumRegs       = 7;
+  localparam int unsigned SelId         = 0;
+  localparam int unsigned SelCtrl       = 1;
+  localparam int unsigned SelStatus     = 2;
+  localparam int unsigned SelErrStatus  = 3;
+  localparam int unsigned SelIrqEnable  = 4;
+  localparam int unsigned SelCntCtrl    = 5;
+  localparam int unsigned SelConfig     = 6;
 
-  assign offset    = paddr_i;
-  assign cnt_index = offset[CntIndexLsb+:CntIndexWidth];
-  assign cnt_high  = offset[CntHighBit];
-  assign access    = psel_i && penable_i;
+  // Highest select first
+  localparam logic [NumRegs-1:0][OffsetWidth-1:0] RegOffsets = {
+    RegConfig, RegCntCtrl, RegIrqEnable, RegErrStatus, RegStatus, RegCtrl, RegId
+  };
+  localparam logic [NumRegs-1:0] RegReadOnly = 7'b100_0101;
 
-  // Full-offset compares also refuse misaligned addresses
-  assign sel_id         = (offset == RegId);
-  assign sel_ctrl       = (offset == RegCtrl);
-  assign sel_status     = (offset == RegStatus);
-  assign sel_err_status = (offset == RegErrStatus);
-  assign sel_irq_enable = (offset == RegIrqEnable);
-  assign sel_cnt_ctrl   = (offset == RegCntCtrl);
-  assign sel_config     = (offset == RegConfig);
-  assign sel_cnt        = (offset[OffsetWidth-1:CntWindowLsb] == CntWindow)
-                       && (offset[1:0] == 2'b00)
-                       && (cnt_index < CntIndexWidth'(NumCounters));
+  typedef logic [NumRegs-1:0]       sel_t;
+  typedef logic [CntIndexWidth-1:0] cnt_index_t;
+  // verilog_format: on
 
-  assign mapped    = sel_id || sel_ctrl || sel_status || sel_err_status || sel_irq_enable
-                  || sel_cnt_ctrl || sel_config || sel_cnt;
-  assign read_only = sel_id || sel_status || sel_config || sel_cnt;
+  sel_t                     sel;
+  logic                     sel_ctrl;
+  logic                     sel_err_status;
+  logic                     sel_irq_enable;
+  logic                     sel_cnt_ctrl;
+  logic                     sel_cnt;
+  cnt_index_t               cnt_index;
+  logic                     cnt_high;
+  logic                     ctrl_refused;
+  logic                     write_ok;
+  logic                     read_ok;
+  data_t      [NumRegs-1:0] reg_data;
+  data_t                    cnt_data;
+
+  assign sel_ctrl       = sel[SelCtrl];
+  assign sel_err_status = sel[SelErrStatus];
+  assign sel_irq_enable = sel[SelIrqEnable];
+  assign sel_cnt_ctrl   = sel[SelCntCtrl];
 
   // Bits of LIMIT above the limit width are dropped before the zero check
   assign ctrl_refused = sel_ctrl && (pwdata_i[CtrlLimitLsb+:LimitWidth] == '0);
 
-  assign error = !mapped || (pwrite_i && (read_only || (pstrb_i != '1) || ctrl_refused));
-
-  assign write_ok = access && pwrite_i && !error;
-  assign read_ok  = access && !pwrite_i && !error;
+  ttc_apb_decode #(
+    .AddrWidth   (ApbAddrWidth),
+    .DataWidth   (ApbDataWidth),
+    .OffsetWidth (OffsetWidth),
+    .NumRegs     (NumRegs),
+    .RegOffsets  (RegOffsets),
+    .RegReadOnly (RegReadOnly),
+    .CntBase     (RegCntBase),
+    .NumCounters (NumCounters)
+  ) u_decode (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .psel_i      (psel_i),
+    .penable_i   (penable_i),
+    .pwrite_i    (pwrite_i),
+    .paddr_i     (paddr_i),
+    .pwdata_i    (pwdata_i),
+    .pstrb_i     (pstrb_i),
+    .pprot_i     (pprot_i),
+    .prdata_o    (prdata_o),
+    .pslverr_o   (pslverr_o),
+    .refuse_i    (ctrl_refused),
+    .sel_o       (sel),
+    .sel_cnt_o   (sel_cnt),
+    .cnt_index_o (cnt_index),
+    .cnt_high_o  (cnt_high),
+    .write_ok_o  (write_ok),
+    .read_ok_o   (read_ok),
+    .reg_data_i  (reg_data),
+    .cnt_data_i  (cnt_data)
+  );
 
   // ==========================================================================
   // Control
@@ -274,81 +282,33 @@ module ttc_simt_csr
   end
 
   // ==========================================================================
-  // Counters and high-half latches
+  // Counters
   // ==========================================================================
 
-  // The low half adds the increment and registers its carry, and the high
-  // half takes the carry one cycle later, because a 64-bit add in one cycle
-  // missed the clock at the slow corner. The counter value is the high half plus the pending
-  // carry, which is what a low-half read latches.
-  low_t  [NumCounters-1:0] low_q;
-  data_t [NumCounters-1:0] low_word;
-  data_t [NumCounters-1:0] high_word;
+  logic cnt_read;
 
-  for (genvar c = 0; c < NumCounters; c++) begin : g_counter
-    logic [LowWidth:0] low_sum;
+  assign cnt_read = read_ok && sel_cnt;
 
-    assign low_sum = {1'b0, low_q[c]} + (LowWidth + 1)'(increment[c]);
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        low_q[c] <= '0;
-      end else if (cnt_clear) begin
-        low_q[c] <= '0;
-      end else if (increment[c] != '0) begin
-        low_q[c] <= low_sum[LowWidth-1:0];
-      end
-    end
-
-    assign low_word[c] = data_t'(low_q[c]);
-
-    if (HasHighHalf) begin : g_high
-      logic  carry_q;
-      high_t high_q;
-      high_t high_now;
-      high_t high_latch_q;
-      logic  latch;
-
-      assign high_now = high_q + high_t'(carry_q);
-      assign latch    = read_ok && sel_cnt && !cnt_high && (cnt_index == CntIndexWidth'(c));
-
-      always_ff @(posedge clk_i or negedge rst_ni) begin
-        if (!rst_ni) begin
-          carry_q      <= 1'b0;
-          high_q       <= '0;
-          high_latch_q <= '0;
-        end else if (cnt_clear) begin
-          carry_q      <= 1'b0;
-          high_q       <= '0;
-          high_latch_q <= '0;
-        end else begin
-          carry_q <= low_sum[LowWidth];
-          if (carry_q) begin
-            high_q <= high_now;
-          end
-          if (latch) begin
-            high_latch_q <= high_now;
-          end
-        end
-      end
-
-      assign high_word[c] = data_t'(high_latch_q);
-    end else begin : g_no_high
-      // Counters of the proof size wrap, so their carry is dropped
-      /* verilator lint_off UNUSEDSIGNAL */
-      logic carry_unused;
-      assign carry_unused = low_sum[LowWidth];
-      /* verilator lint_on UNUSEDSIGNAL */
-
-      assign high_word[c] = '0;
-    end
-  end
+  ttc_counter_bank #(
+    .NumCounters  (NumCounters),
+    .CounterWidth (CounterWidth),
+    .IncWidth     (IncWidth),
+    .DataWidth    (ApbDataWidth)
+  ) u_counters (
+    .clk_i        (clk_i),
+    .rst_ni       (rst_ni),
+    .clear_i      (cnt_clear),
+    .increment_i  (increment),
+    .read_i       (cnt_read),
+    .read_index_i (cnt_index),
+    .read_high_i  (cnt_high),
+    .read_data_o  (cnt_data)
+  );
 
   // ==========================================================================
   // Read data and response
   // ==========================================================================
 
-  data_t read_data;
   data_t config_word;
   data_t err_status_word;
 
@@ -370,44 +330,16 @@ module ttc_simt_csr
   end
 
   always_comb begin
-    read_data = '0;
-    if (sel_id) begin
-      read_data = SimtId;
-    end
-    if (sel_ctrl) begin
-      read_data[CtrlPolicyBit]                = policy_q;
-      read_data[CtrlLimitLsb+:CtrlLimitField] = CtrlLimitField'(limit_q);
-    end
-    if (sel_status) begin
-      read_data[StatusIdleBit] = idle_i;
-    end
-    if (sel_err_status) begin
-      read_data = err_status_word;
-    end
-    if (sel_irq_enable) begin
-      read_data[NumErrors-1:0] = irq_enable_q;
-    end
-    if (sel_cnt_ctrl) begin
-      read_data[CntCtrlEnableBit] = cnt_enable_q;
-    end
-    if (sel_config) begin
-      read_data = config_word;
-    end
-    for (int c = 0; c < NumCounters; c++) begin
-      if (sel_cnt && (cnt_index == CntIndexWidth'(c))) begin
-        read_data = cnt_high ? high_word[c] : low_word[c];
-      end
-    end
+    reg_data                                        = '0;
+    reg_data[SelId]                                 = SimtId;
+    reg_data[SelCtrl][CtrlPolicyBit]                = policy_q;
+    reg_data[SelCtrl][CtrlLimitLsb+:CtrlLimitField] = CtrlLimitField'(limit_q);
+    reg_data[SelStatus][StatusIdleBit]              = idle_i;
+    reg_data[SelErrStatus]                          = err_status_word;
+    reg_data[SelIrqEnable][NumErrors-1:0]           = irq_enable_q;
+    reg_data[SelCntCtrl][CntCtrlEnableBit]          = cnt_enable_q;
+    reg_data[SelConfig]                             = config_word;
   end
-
-  assign prdata_o  = read_ok ? read_data : '0;
-  assign pslverr_o = access && error;
-
-  // Protection is not checked
-  /* verilator lint_off UNUSEDSIGNAL */
-  logic [2:0] pprot_unused;
-  assign pprot_unused = pprot_i;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   // ==========================================================================
   // Assertions
@@ -418,38 +350,18 @@ module ttc_simt_csr
   initial begin
     assert (Cfg == SimtCfg)
     else $fatal(1, "ttc_simt_csr: Cfg must be the package configuration");
-    assert (CounterWidth <= 2 * HalfWidth)
-    else $fatal(1, "ttc_simt_csr: CounterWidth must be at most 64");
     assert (LimitWidth >= 1 && LimitWidth <= CtrlLimitField)
     else $fatal(1, "ttc_simt_csr: LimitWidth must lie in 1..8");
     assert (WarpWidth <= ErrWarpField)
     else $fatal(1, "ttc_simt_csr: the warp must fit ERR_STATUS.WARP");
-    assert (NumCounters <= 2 ** (CntWindowLsb - CntIndexLsb))
-    else $fatal(1, "ttc_simt_csr: the counters must fit the counter window");
   end
-
-  a_enable_needs_select : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    penable_i |-> psel_i);
-
-  a_setup_then_access : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && !penable_i |=> psel_i && penable_i);
-
-  a_access_then_idle_or_setup : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && penable_i |=> !penable_i);
-
-  a_access_stable : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    psel_i && !penable_i
-    |=> $stable(paddr_i) && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i));
 
   a_known_outputs : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !$isunknown({policy_o, limit_o, irq_o}));
 
-  a_known_response : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    access |-> !$isunknown({prdata_o, pslverr_o}));
-
   a_ctrl_write_refused : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    access && pwrite_i && pslverr_o |=> $stable(policy_q) && $stable(limit_q)
-                                        && $stable(irq_enable_q) && $stable(cnt_enable_q));
+    psel_i && penable_i && pwrite_i && pslverr_o
+    |=> $stable(policy_q) && $stable(limit_q) && $stable(irq_enable_q) && $stable(cnt_enable_q));
 
   // Statistics from the intake and group select
   a_one_take : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -8,5 +8,7 @@ rtl/ttc_simt_update.sv
 rtl/ttc_simt_min_tree.sv
 rtl/ttc_simt_select.sv
 rtl/ttc_simt_resp.sv
+rtl/ttc_apb_decode.sv
+rtl/ttc_counter_bank.sv
 rtl/ttc_simt_csr.sv
 rtl/ttc_simt_top.sv
