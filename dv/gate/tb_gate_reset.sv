@@ -53,7 +53,10 @@ module tb_gate_reset;
   logic [NumWbPorts-1:0]     wb_ready;
   logic                      irq;
 
-  ttc_apb_if apb (
+  ttc_apb_if #(
+    .AddrWidth (ApbAddrWidth),
+    .DataWidth (ApbDataWidth)
+  ) apb (
     .clk_i (clk)
   );
 

@@ -43,7 +43,10 @@ module tb_simt_gate_reset;
   simt_resp_t   resp_bus;
   logic         irq;
 
-  ttc_simt_apb_if apb (
+  ttc_apb_if #(
+    .AddrWidth (ApbAddrWidth),
+    .DataWidth (ApbDataWidth)
+  ) apb (
     .clk_i (clk)
   );
 

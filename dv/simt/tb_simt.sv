@@ -88,7 +88,10 @@ module tb_simt;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  ttc_simt_apb_if apb (
+  ttc_apb_if #(
+    .AddrWidth (ApbAddrWidth),
+    .DataWidth (ApbDataWidth)
+  ) apb (
     .clk_i (clk)
   );
 

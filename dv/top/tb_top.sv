@@ -46,7 +46,10 @@ module tb_top;
   logic [NumWbPorts-1:0] wb_ready;
   logic                  irq;
 
-  ttc_apb_if apb (
+  ttc_apb_if #(
+    .AddrWidth (ApbAddrWidth),
+    .DataWidth (ApbDataWidth)
+  ) apb (
     .clk_i (clk)
   );
 
@@ -689,7 +692,7 @@ module tb_top;
     read_expect(RegMode, 32'h12, '1, "MODE written through a high address alias");
     write_reg(RegMode, 32'h0, 0);
     write_reg(RegErrEnable, 32'h0, 0);
-    if (apb.wait_errors != 0) env.model.fail($sformatf("%0d APB accesses had wait states", apb.wait_errors));
+    if (apb.wait_states != 0) env.model.fail($sformatf("%0d APB accesses had wait states", apb.wait_states));
   endtask
 
   task automatic test_trace();
@@ -1996,7 +1999,7 @@ module tb_top;
     #1;
     rst_n    = 1'b0;
     apb.idle();
-    apb.wait_errors = 0;
+    apb.wait_states = 0;
     if (!$value$plusargs("test=%s", test_name)) test_name = "random";
     if ($value$plusargs("seed=%d", seed_arg)) seed = seed_arg;
     else seed = $urandom();
