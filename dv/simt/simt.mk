@@ -32,6 +32,20 @@ SIMT_TARGETS += test-simt-macros
 test-simt-macros:
 	$(call sim_test,simt-macros,dv/simt/simt_macros.f,tb_simt,$(SEED),+test=random +seed=$(SEED))
 
+# The random tests also run on fixed seeds of their own, at both sizes
+SIMT_SEEDS := 2 3
+
+define simt_seed_rule
+.PHONY: test-simt-random-seed$(1) test-simt-small-random-seed$(1)
+test-simt-random-seed$(1):
+	$$(call sim_test,simt-random-seed$(1),$(SIMT_TB),tb_simt,$(1),+test=random +seed=$(1))
+test-simt-small-random-seed$(1):
+	$$(call sim_test,simt-small-random-seed$(1),$(SIMT_TB),tb_simt,$(1),+define+TTC_SIMT_CFG_SMALL +test=random +seed=$(1))
+endef
+$(foreach s,$(SIMT_SEEDS),$(eval $(call simt_seed_rule,$(s))))
+
+SIMT_TARGETS += $(foreach s,$(SIMT_SEEDS),test-simt-random-seed$(s) test-simt-small-random-seed$(s))
+
 # Program tests of the executor
 -include dv/simt/programs.mk
 
