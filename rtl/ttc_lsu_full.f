@@ -12,5 +12,7 @@ rtl/ttc_lsu_track.sv
 rtl/ttc_lsu_axi.sv
 rtl/ttc_lsu_gather.sv
 rtl/ttc_lsu_wb.sv
+rtl/ttc_apb_decode.sv
+rtl/ttc_counter_bank.sv
 rtl/ttc_lsu_csr.sv
 rtl/ttc_lsu_top.sv
