@@ -27,3 +27,8 @@ run_synth_simt   = SYNTH_MACRO_LIBS=fakeregfile_32x46.lib \
 
 # Synthesis summary: cells, slack of the layout estimate, worst path per unit
 synth_summary = summary() { grep -E 'FLOW-04[012]' $$1/synth.log && cat $$1/units.rpt; }; summary
+
+# Synthesis of the load-store unit, whose banks map to the single-port macros
+SYNTH_LSU_UNITS := u_rst_sync u_intake u_smem u_coalesce u_track u_axi u_gather u_wb u_csr
+run_synth_lsu   = SYNTH_MACRO_LIBS=fakeram7_256x32.lib \
+                  SYNTH_UNITS="$(SYNTH_LSU_UNITS)" $(SYNTHESIS) tools/synth.tcl
