@@ -1,0 +1,4 @@
+-f rtl/ttc_lsu_full.f
+dv/common/ttc_apb_if.sv
+dv/lsu/ttc_lsu_model_pkg.sv
+dv/lsu/tb_lsu.sv
