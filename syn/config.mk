@@ -14,6 +14,7 @@ export SDC_FILE        = $(PROJECT_DIR)/syn/ttc_top.sdc
 
 RTL_FILES  := $(shell grep -E '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_full.f)
 SIMT_FILES := $(shell grep -E '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_simt_full.f)
+LSU_FILES  := $(shell grep -E '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_lsu_full.f)
 
 export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(RTL_FILES))
 
@@ -179,6 +180,51 @@ endif
 ifeq ($(PNR_RUN),simt_resp)
 export DESIGN_NAME      = ttc_simt_resp
 export VERILOG_FILES    = $(addprefix $(PROJECT_DIR)/,$(SIMT_FILES))
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+# ============================================================================
+# Load-store unit runs
+# ============================================================================
+
+# The global path is not in the tree yet, so the runs read only the files of
+# the list that exist. Every run's top is a unit that needs none of them.
+LSU_SOURCES := $(wildcard $(addprefix $(PROJECT_DIR)/,$(LSU_FILES)))
+
+# Shared memory at full size, one macro per bank. The banks are placed by
+# lsu_smem_macros.tcl in two bands with channels between the macros.
+ifeq ($(PNR_RUN),lsu_smem)
+export DESIGN_NAME         = ttc_lsu_smem
+export VERILOG_FILES       = $(LSU_SOURCES)
+export VERILOG_DEFINES     = -D TTC_ASAP7_MACROS
+export DIE_AREA            = 0 0 310 270
+export CORE_AREA           = 5 5 305 265
+export MACRO_USE           = 1
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/lsu_smem_macros.tcl
+endif
+
+# Intake and writeback at full size. Their 6,018 and 3,252 pins set the die.
+ifeq ($(PNR_RUN),lsu_intake)
+export DESIGN_NAME      = ttc_lsu_intake
+export VERILOG_FILES    = $(LSU_SOURCES)
+export VERILOG_DEFINES  =
+export DIE_AREA         = 0 0 90 90
+export CORE_AREA        = 5 5 85 85
+endif
+
+ifeq ($(PNR_RUN),lsu_wb)
+export DESIGN_NAME      = ttc_lsu_wb
+export VERILOG_FILES    = $(LSU_SOURCES)
+export VERILOG_DEFINES  =
+export DIE_AREA         = 0 0 50 50
+export CORE_AREA        = 5 5 45 45
+endif
+
+# Registers and counters at full size
+ifeq ($(PNR_RUN),lsu_csr)
+export DESIGN_NAME      = ttc_lsu_csr
+export VERILOG_FILES    = $(LSU_SOURCES)
 export VERILOG_DEFINES  =
 export CORE_UTILIZATION = 50
 endif

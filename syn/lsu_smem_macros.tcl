@@ -1,0 +1,83 @@
+# ============================================================================
+# lsu_smem_macros.tcl
+# Bank macros of the shared memory run
+# ============================================================================
+
+# Banks 0 to 15 go along the bottom of the core and 16 to 31 along the top.
+# Every pin of the macro is on one long side, so the macros face each other
+# in pairs across a channel, and neighbouring pairs meet back to back.
+set macro_master fakeram7_256x32
+set channel      20.0
+set per_band     16
+
+# ============================================================================
+# Grid
+# ============================================================================
+
+set block  [ord::get_db_block]
+set dbu    [$block getDbUnitsPerMicron]
+set core   [$block getCoreArea]
+set site   [[lindex [$block getRows] 0] getSite]
+set site_x [expr {double([$site getWidth]) / $dbu}]
+set site_y [expr {double([$site getHeight]) / $dbu}]
+
+set core_lx [expr {double([$core xMin]) / $dbu}]
+set core_ly [expr {double([$core yMin]) / $dbu}]
+set core_ux [expr {double([$core xMax]) / $dbu}]
+set core_uy [expr {double([$core yMax]) / $dbu}]
+
+proc snap {value origin step} {
+  return [expr {$origin + $step * floor(($value - $origin) / $step)}]
+}
+
+# ============================================================================
+# Macros by bank
+# ============================================================================
+
+set banks [dict create]
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] getName] ne $macro_master} {
+    continue
+  }
+  set name [$inst getName]
+  if {![regexp {g_bank\\?\[([0-9]+)\\?\]} $name -> bank]} {
+    error "lsu_smem_macros: no bank index in $name"
+  }
+  dict set banks $bank $name
+}
+if {[dict size $banks] != 2 * $per_band} {
+  error "lsu_smem_macros: [dict size $banks] macros, expected [expr {2 * $per_band}]"
+}
+
+set master  [[ord::get_db] findMaster $macro_master]
+set width   [expr {double([$master getWidth]) / $dbu}]
+set height  [expr {double([$master getHeight]) / $dbu}]
+set pitch   [expr {2 * $width + $channel}]
+set spread  [expr {($per_band / 2) * $pitch}]
+if {$spread > $core_ux - $core_lx} {
+  error "lsu_smem_macros: the bands need $spread um of core width"
+}
+set start_x [snap [expr {$core_lx + ($core_ux - $core_lx - $spread) / 2}] $core_lx $site_x]
+
+# ============================================================================
+# Placement
+# ============================================================================
+
+# The left macro of a pair is mirrored (MY) so that its pins face the
+# channel, and the right one keeps R0 with its pins on the left.
+set band_y [list [snap $core_ly $core_ly $site_y] \
+                 [snap [expr {$core_uy - $height}] $core_ly $site_y]]
+for {set bank 0} {$bank < 2 * $per_band} {incr bank} {
+  set band   [expr {$bank / $per_band}]
+  set slot   [expr {$bank % $per_band}]
+  set pair   [expr {$slot / 2}]
+  set x      [expr {$start_x + $pair * $pitch}]
+  set orient MY
+  if {$slot % 2} {
+    set x      [expr {$x + $width + $channel}]
+    set orient R0
+  }
+  place_macro -macro_name [dict get $banks $bank] \
+    -location [list $x [lindex $band_y $band]] \
+    -orientation $orient
+}
