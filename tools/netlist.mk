@@ -116,6 +116,21 @@ equiv-simt:
 	$(call equiv_all,$(EQUIV_SIMT),$(EQUIV_BUILD)/simt.tsv)
 
 # ============================================================================
+# Load-store unit
+# ============================================================================
+
+# equiv-lsu proves the routed netlist of every load-store unit layout run,
+# with the hints of the repeated synthesis as for every routed run. The unit
+# tops hold no reset synchronizer, so each case keeps the control rule.
+EQUIV_LSU_RUNS := $(filter lsu_%,$(EQUIV_RUNS))
+EQUIV_LSU      := $(addprefix equiv-run-,$(EQUIV_LSU_RUNS))
+
+.PHONY: equiv-lsu
+
+equiv-lsu:
+	$(call equiv_all,$(EQUIV_LSU),$(EQUIV_BUILD)/lsu.tsv)
+
+# ============================================================================
 # Gate-level simulation
 # ============================================================================
 

@@ -6,9 +6,11 @@
 # The runs are the blocks of syn/config.mk, two at a time with make -j2
 PNR_RUNS      := $(shell sed -n 's/^ifeq (\$$(PNR_RUN),\(.*\))$$/\1/p' syn/config.mk)
 PNR_SIMT_RUNS := $(filter simt_%,$(PNR_RUNS))
+PNR_LSU_RUNS  := $(filter lsu_%,$(PNR_RUNS))
 PNR_CORES     ?= 3
 
-.PHONY: pnr pnr-report pnr-simt pnr-simt-report $(addprefix pnr-,$(PNR_RUNS))
+.PHONY: pnr pnr-report pnr-simt pnr-simt-report pnr-lsu pnr-lsu-report
+.PHONY: $(addprefix pnr-,$(PNR_RUNS))
 
 pnr: $(addprefix pnr-,$(PNR_RUNS))
 	$(MAKE) --no-print-directory pnr-report
@@ -29,6 +31,13 @@ pnr-simt: $(addprefix pnr-,$(PNR_SIMT_RUNS))
 
 pnr-simt-report:
 	$(call pnr_report,$(PNR_SIMT_RUNS),$(BUILD)/pnr/report_simt.txt)
+
+# The load-store unit's runs alone
+pnr-lsu: $(addprefix pnr-,$(PNR_LSU_RUNS))
+	$(MAKE) --no-print-directory pnr-lsu-report
+
+pnr-lsu-report:
+	$(call pnr_report,$(PNR_LSU_RUNS),$(BUILD)/pnr/report_lsu.txt)
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@mkdir -p $(BUILD)/pnr
