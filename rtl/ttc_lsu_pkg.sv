@@ -169,11 +169,14 @@ package ttc_lsu_pkg;
     WbFence = 1'b1
   } lsu_wb_kind_e;
 
-  // AXI response codes
+  // AXI response codes. The unit tests only bit 1, and the testbench and
+  // the register header name all four.
+  /* verilator lint_off UNUSEDPARAM */
   localparam logic [1:0] RespOkay   = 2'b00;
   localparam logic [1:0] RespExOkay = 2'b01;
   localparam logic [1:0] RespSlvErr = 2'b10;
   localparam logic [1:0] RespDecErr = 2'b11;
+  /* verilator lint_on UNUSEDPARAM */
 
   // AXI burst fields of every transfer
   localparam logic [7:0] AxiLen   = 8'd0;

@@ -37,7 +37,10 @@ module ttc_lsu_top
 
   // Read data
   input  logic                        m_axi_rvalid_i,
+  // Both response readies are the synchronized reset
+  /* verilator lint_off SYNCASYNCNET */
   output logic                        m_axi_rready_o,
+  /* verilator lint_on SYNCASYNCNET */
   input  axi_id_t                     m_axi_rid_i,
   input  sector_data_t                m_axi_rdata_i,
   input  logic [1:0]                  m_axi_rresp_i,
@@ -61,7 +64,9 @@ module ttc_lsu_top
 
   // Write response
   input  logic                        m_axi_bvalid_i,
+  /* verilator lint_off SYNCASYNCNET */
   output logic                        m_axi_bready_o,
+  /* verilator lint_on SYNCASYNCNET */
   input  axi_id_t                     m_axi_bid_i,
   input  logic [1:0]                  m_axi_bresp_i,
 
