@@ -342,17 +342,35 @@ module ttc_lsu_intake
     stat_o.fence        = fence_leaves;
   end
 
+  // Errors are registered, because the address adders and the checks leave
+  // no time for the first-error pick of the register block
+  logic      [NumErrors-1:0] err_set_d;
+  logic      [NumErrors-1:0] err_set_q;
+  lsu_warp_t [NumErrors-1:0] err_warp_q;
+
   always_comb begin
-    err_set_o                 = '0;
-    err_set_o[ErrMisaligned]  = access_leaves && any_misaligned;
-    err_set_o[ErrSharedRange] = access_leaves && any_beyond;
-    err_set_o[ErrIllegal]     = stage_illegal;
-    for (int unsigned k = 0; k < NumErrors; k++) begin
-      err_warp_o[k] = err_set_o[k] ? warp : '0;
+    err_set_d                 = '0;
+    err_set_d[ErrMisaligned]  = access_leaves && any_misaligned;
+    err_set_d[ErrSharedRange] = access_leaves && any_beyond;
+    err_set_d[ErrIllegal]     = stage_illegal;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      err_set_q  <= '0;
+      err_warp_q <= '0;
+    end else begin
+      err_set_q <= err_set_d;
+      for (int unsigned k = 0; k < NumErrors; k++) begin
+        err_warp_q[k] <= err_set_d[k] ? warp : '0;
+      end
     end
   end
 
-  assign idle_o = !stage_valid_q && (pending_q == '0) && (count_q == '0);
+  assign err_set_o  = err_set_q;
+  assign err_warp_o = err_warp_q;
+
+  assign idle_o = !stage_valid_q && (pending_q == '0) && (count_q == '0) && (err_set_q == '0);
 
   // ==========================================================================
   // Assertions
