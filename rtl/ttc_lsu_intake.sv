@@ -62,7 +62,6 @@ module ttc_lsu_intake
   typedef logic [DownWidth-1:0] down_t;
   typedef logic [SumWidth-1:0] sum_t;
 
-  localparam logic [AddrBits:0] SharedLimit = (AddrBits + 1)'(SharedBytes);
   localparam sum_t CountMax = sum_t'((1 << EpochCountBits) - 1);
   localparam lsu_warp_t LastWarp = lsu_warp_t'(NumWarps - 1);
 
@@ -130,15 +129,38 @@ module ttc_lsu_intake
   lane_mask_t                fail;
   lane_mask_t                live;
 
+  // The range check does not wait for the upper carry chain. The upper part
+  // of base + offset is zero when the upper base equals minus the upper
+  // offset without a carry from below, or its complement with one, so the
+  // check is one negation shared by every lane and a compare per lane.
+  localparam int unsigned HighWidth = AddrBits - SharedAddrWidth;
+
+  typedef logic [HighWidth-1:0] high_t;
+  typedef logic [SharedAddrWidth:0] low_sum_t;
+
+  high_t offset_high;
+  high_t offset_high_negated;
+
+  assign offset_high         = stage_q.offset[AddrBits-1:SharedAddrWidth];
+  assign offset_high_negated = high_t'(0) - offset_high;
+
   always_comb begin
     for (int unsigned l = 0; l < LaneCount; l++) begin
+      high_t    base_high;
+      low_sum_t low_sum;
+
       lane_addr[l] = stage_q.base[l] + stage_q.offset;
       unique case (size)
         Size16:  misaligned[l] = lane_addr[l][0];
         Size32:  misaligned[l] = |lane_addr[l][1:0];
         default: misaligned[l] = 1'b0;
       endcase
-      beyond[l] = {1'b0, lane_addr[l]} >= SharedLimit;
+
+      base_high = stage_q.base[l][AddrBits-1:SharedAddrWidth];
+      low_sum   = {1'b0, stage_q.base[l][SharedAddrWidth-1:0]}
+                + {1'b0, stage_q.offset[SharedAddrWidth-1:0]};
+      beyond[l] = low_sum[SharedAddrWidth] ? (base_high != ~offset_high)
+                                           : (base_high != offset_high_negated);
     end
   end
 
@@ -326,13 +348,6 @@ module ttc_lsu_intake
   // Statistics and errors
   // ==========================================================================
 
-  logic any_misaligned;
-  logic any_beyond;
-
-  // A lane that is misaligned and out of range counts as misaligned only
-  assign any_misaligned = |(mask & misaligned);
-  assign any_beyond     = (space == SpaceShared) && |(mask & beyond & ~misaligned);
-
   always_comb begin
     stat_o              = '0;
     stat_o.shared_load  = shared_leaves && (op == OpLoad);
@@ -342,35 +357,46 @@ module ttc_lsu_intake
     stat_o.fence        = fence_leaves;
   end
 
-  // Errors are registered, because the address adders and the checks leave
-  // no time for the first-error pick of the register block
-  logic      [NumErrors-1:0] err_set_d;
-  logic      [NumErrors-1:0] err_set_q;
-  lsu_warp_t [NumErrors-1:0] err_warp_q;
-
-  always_comb begin
-    err_set_d                 = '0;
-    err_set_d[ErrMisaligned]  = access_leaves && any_misaligned;
-    err_set_d[ErrSharedRange] = access_leaves && any_beyond;
-    err_set_d[ErrIllegal]     = stage_illegal;
-  end
+  // The failed lanes of a leaving instruction are registered and reduced in
+  // the next cycle, because the address adders leave no time for the reduce
+  // and the first-error pick of the register block
+  logic       err_leaves_q;
+  logic       err_illegal_q;
+  lsu_warp_t  err_warp_q;
+  lane_mask_t err_misaligned_q;
+  lane_mask_t err_beyond_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      err_set_q  <= '0;
-      err_warp_q <= '0;
+      err_leaves_q  <= 1'b0;
+      err_illegal_q <= 1'b0;
     end else begin
-      err_set_q <= err_set_d;
-      for (int unsigned k = 0; k < NumErrors; k++) begin
-        err_warp_q[k] <= err_set_d[k] ? warp : '0;
-      end
+      err_leaves_q  <= access_leaves;
+      err_illegal_q <= stage_illegal;
     end
   end
 
-  assign err_set_o  = err_set_q;
-  assign err_warp_o = err_warp_q;
+  always_ff @(posedge clk_i) begin
+    if (access_leaves || stage_illegal) begin
+      err_warp_q       <= warp;
+      err_misaligned_q <= mask & misaligned;
+      // A lane that is misaligned and out of range counts as misaligned only
+      err_beyond_q     <= (space == SpaceShared) ? (mask & beyond & ~misaligned) : '0;
+    end
+  end
 
-  assign idle_o = !stage_valid_q && (pending_q == '0) && (count_q == '0) && (err_set_q == '0);
+  always_comb begin
+    err_set_o                 = '0;
+    err_set_o[ErrMisaligned]  = err_leaves_q && (err_misaligned_q != '0);
+    err_set_o[ErrSharedRange] = err_leaves_q && (err_beyond_q != '0);
+    err_set_o[ErrIllegal]     = err_illegal_q;
+    for (int unsigned k = 0; k < NumErrors; k++) begin
+      err_warp_o[k] = err_set_o[k] ? err_warp_q : '0;
+    end
+  end
+
+  assign idle_o = !stage_valid_q && (pending_q == '0) && (count_q == '0)
+               && !err_leaves_q && !err_illegal_q;
 
   // ==========================================================================
   // Assertions
@@ -381,6 +407,12 @@ module ttc_lsu_intake
   initial begin
     assert (Cfg == LsuCfg)
     else $fatal(1, "ttc_lsu_intake: Cfg must be the package configuration");
+  end
+
+  // The fast range check against the plain compare of the full sum
+  for (genvar l = 0; l < LaneCount; l++) begin : g_beyond_check
+    a_beyond_exact : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      stage_valid_q |-> beyond[l] == ({1'b0, lane_addr[l]} >= (AddrBits + 1)'(SharedBytes)));
   end
 
   a_shared_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
