@@ -51,6 +51,17 @@ UNITS = {
     "simt_select": ((3, 10), ["ttc_simt_select.sv", "ttc_simt_min_tree.sv"], ["simt"]),
     "simt_csr":    ((3, 1), ["ttc_simt_csr.sv", "ttc_apb_decode.sv", "ttc_counter_bank.sv"],
                     ["simt_apb"]),
+    # Load-store unit, 30 rows of its own, each run by its top-level mutant test.
+    # The coalescer, AXI master and registers hold few data lines, so the data
+    # share sits mostly in the shared memory, intake and gather.
+    "lsu_intake":   ((3, 4), ["ttc_lsu_intake.sv"], ["lsu"]),
+    "lsu_smem":     ((3, 6), ["ttc_lsu_smem*.sv"], ["lsu"]),
+    "lsu_coalesce": ((3, 1), ["ttc_lsu_coalesce.sv"], ["lsu"]),
+    "lsu_track":    ((2, 1), ["ttc_lsu_track.sv"], ["lsu"]),
+    "lsu_axi":      ((1, 0), ["ttc_lsu_axi.sv"], ["lsu"]),
+    "lsu_gather":   ((1, 2), ["ttc_lsu_gather.sv"], ["lsu"]),
+    "lsu_wb":       ((1, 1), ["ttc_lsu_wb.sv"], ["lsu"]),
+    "lsu_csr":      ((1, 0), ["ttc_lsu_csr.sv"], ["lsu"]),
 }
 
 # Test names that run a shared testbench with other plusargs, and its file list

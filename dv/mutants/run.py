@@ -36,6 +36,7 @@ TESTS = {
     "tb_simt":     ("dv/simt/simt.f",         1, "+test=random +seed=1"),
     "tb_simt_apb": ("dv/simt/simt.f",         1, "+test=apb +seed=1"),
     "tb_simt_macros": ("dv/simt/simt_macros.f", 1, "+test=random +seed=1"),
+    "tb_lsu":      ("dv/lsu/lsu.f",           1, "+test=mutant +seed=1"),
 }
 
 # Tests that share a testbench with another plusarg or file list
