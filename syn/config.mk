@@ -188,9 +188,7 @@ endif
 # Load-store unit runs
 # ============================================================================
 
-# The global path is not in the tree yet, so the runs read only the files of
-# the list that exist. Every run's top is a unit that needs none of them.
-LSU_SOURCES := $(wildcard $(addprefix $(PROJECT_DIR)/,$(LSU_FILES)))
+LSU_SOURCES := $(addprefix $(PROJECT_DIR)/,$(LSU_FILES))
 
 # Shared memory at full size, one macro per bank. The banks are placed by
 # lsu_smem_macros.tcl in two bands with channels between the macros.
@@ -229,6 +227,52 @@ export VERILOG_DEFINES  =
 export CORE_UTILIZATION = 50
 endif
 
+# Global path at full size, one unit per run
+ifeq ($(PNR_RUN),lsu_coalesce)
+export DESIGN_NAME      = ttc_lsu_coalesce
+export VERILOG_FILES    = $(LSU_SOURCES)
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+# Pins are kept two tracks apart. With a pin on every track the router left
+# V3 and V4 cut spacing violations between the vias of neighbouring pins on
+# the right edge, with a 54.2 um die and with a 60 um one.
+ifeq ($(PNR_RUN),lsu_track)
+export DESIGN_NAME      = ttc_lsu_track
+export VERILOG_FILES    = $(LSU_SOURCES)
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+PIN_SPACING             = 2
+endif
+
+ifeq ($(PNR_RUN),lsu_axi)
+export DESIGN_NAME      = ttc_lsu_axi
+export VERILOG_FILES    = $(LSU_SOURCES)
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),lsu_gather)
+export DESIGN_NAME      = ttc_lsu_gather
+export VERILOG_FILES    = $(LSU_SOURCES)
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+# The whole block at the small size is past 40,000 cells, so the small run
+# holds the shared memory alone with its 8 bank macros, placed in two bands
+# as in lsu_smem.
+ifeq ($(PNR_RUN),lsu_smem_small)
+export DESIGN_NAME         = ttc_lsu_smem
+export VERILOG_FILES       = $(LSU_SOURCES)
+export VERILOG_DEFINES     = -D TTC_LSU_CFG_SMALL -D TTC_ASAP7_MACROS
+export DIE_AREA            = 0 0 130 150
+export CORE_AREA           = 5 5 125 145
+export MACRO_USE           = 1
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/lsu_smem_macros.tcl
+endif
+
 # ============================================================================
 # Macros
 # ============================================================================
@@ -245,6 +289,8 @@ $(error PNR_RUN $(PNR_RUN) is not a run of this file)
 endif
 
 # The units have wide ports, so pins take every track of the edge layers
-export PLACE_PINS_ARGS        = -min_distance 1 -min_distance_in_tracks
+# unless a run sets a wider spacing
+PIN_SPACING                  ?= 1
+export PLACE_PINS_ARGS        = -min_distance $(PIN_SPACING) -min_distance_in_tracks
 export PLACE_DENSITY_LB_ADDON = 0.10
 export POST_FINAL_REPORT_TCL  = $(PROJECT_DIR)/syn/signoff_report.tcl

@@ -3,12 +3,12 @@
 # Bank macros of the shared memory run
 # ============================================================================
 
-# Banks 0 to 15 go along the bottom of the core and 16 to 31 along the top.
-# Every pin of the macro is on one long side, so the macros face each other
-# in pairs across a channel, and neighbouring pairs meet back to back.
+# The lower half of the banks goes along the bottom of the core and the upper
+# half along the top (32 banks at full size, 8 at the small size). Every pin
+# of the macro is on one long side, so the macros face each other in pairs
+# across a channel, and neighbouring pairs meet back to back.
 set macro_master fakeram7_256x32
 set channel      20.0
-set per_band     16
 
 # ============================================================================
 # Grid
@@ -45,8 +45,15 @@ foreach inst [$block getInsts] {
   }
   dict set banks $bank $name
 }
-if {[dict size $banks] != 2 * $per_band} {
-  error "lsu_smem_macros: [dict size $banks] macros, expected [expr {2 * $per_band}]"
+set count [dict size $banks]
+if {$count == 0 || $count % 4 != 0} {
+  error "lsu_smem_macros: $count macros, expected a multiple of 4"
+}
+set per_band [expr {$count / 2}]
+for {set bank 0} {$bank < $count} {incr bank} {
+  if {![dict exists $banks $bank]} {
+    error "lsu_smem_macros: no macro for bank $bank"
+  }
 }
 
 set master  [[ord::get_db] findMaster $macro_master]
