@@ -130,6 +130,22 @@ EQUIV_LSU      := $(addprefix equiv-run-,$(EQUIV_LSU_RUNS))
 equiv-lsu:
 	$(call equiv_all,$(EQUIV_LSU),$(EQUIV_BUILD)/lsu.tsv)
 
+# Small block synthesis
+LSU_SMALL_BUILD    = $(BUILD)/synth_lsu_small
+LSU_SMALL_NETLIST ?= $(LSU_SMALL_BUILD)/ttc_lsu_top.v
+
+.PHONY: synth-lsu-small lsu-small-netlist
+
+synth-lsu-small:
+	@mkdir -p $(LSU_SMALL_BUILD)
+	$(run_synth_lsu) $(LSU_FULL) ttc_lsu_top $(LSU_SMALL_BUILD) TTC_LSU_CFG_SMALL TTC_ASAP7_MACROS \
+	  > $(LSU_SMALL_BUILD)/synth.log 2>&1 || { tail -n 20 $(LSU_SMALL_BUILD)/synth.log; exit 1; }
+	@$(synth_summary) $(LSU_SMALL_BUILD)
+
+# The netlist is made once and kept, so a new one needs make synth-lsu-small
+lsu-small-netlist:
+	@test -f $(LSU_SMALL_NETLIST) || $(MAKE) --no-print-directory synth-lsu-small
+
 # ============================================================================
 # Gate-level simulation
 # ============================================================================
@@ -187,6 +203,30 @@ gate-simt-routed:
 	@test -f $(SIMT_GATE_ROUTED) || { echo "FAIL gate-simt-routed: no routed netlist $(SIMT_GATE_ROUTED)"; exit 1; }
 	$(MAKE) --no-print-directory gate-simt SIMT_NETLIST=$(SIMT_GATE_ROUTED) \
 	  GATE_DEFINES=+define+TTC_SIMT_CFG_SMALL GATE_NAME=gate-routed
+
+# The load-store unit: the random test of its top-level testbench and its
+# own reset test, on the small netlist of make synth-lsu-small, with the
+# project's model of fakeram7_256x32. gate-lsu-routed runs both on the routed
+# netlist of a layout run lsu_small. The small block is past the cell limit
+# of one run and has no such run, so that target fails.
+LSU_GATE_ROUTED ?= $(PNR_DIR)/lsu_small/final/ttc_lsu_top.v
+
+.PHONY: gate-lsu gate-lsu-sim gate-lsu-reset gate-lsu-routed
+
+gate-lsu-sim gate-lsu-reset: GATE_NETLIST = $(LSU_SMALL_NETLIST)
+gate-lsu-sim gate-lsu-reset: GATE_DEFINES = +define+TTC_LSU_CFG_SMALL
+
+gate-lsu: gate-lsu-sim gate-lsu-reset
+
+gate-lsu-sim: lsu-small-netlist
+	$(call sim_test,$(GATE_NAME)-lsu-random,dv/gate/lsu_gate_top.f,tb_lsu,$(SEED),+test=random +seed=$(SEED),PASS test=random seed=$(SEED),run_gate_sim)
+
+gate-lsu-reset: lsu-small-netlist
+	$(call sim_test,$(GATE_NAME)-lsu-reset,dv/gate/lsu_gate_reset.f,tb_lsu_gate_reset,$(SEED),,PASS lsu gate reset,run_gate_sim)
+
+gate-lsu-routed:
+	@test -f $(LSU_GATE_ROUTED) || { echo "FAIL gate-lsu-routed: no routed netlist $(LSU_GATE_ROUTED)"; exit 1; }
+	$(MAKE) --no-print-directory gate-lsu LSU_SMALL_NETLIST=$(LSU_GATE_ROUTED) GATE_NAME=gate-routed
 
 # ============================================================================
 # Planted fault
