@@ -238,6 +238,7 @@ module tb_lsu;
   int unsigned     next_id;
   bit              hold_requests;
   lsu_instr        by_serial[int unsigned];
+  string           serial_tag[int unsigned];
   int unsigned     dst_busy[int unsigned];
   int unsigned     taken_count;
   longint unsigned first_take_cycle;
@@ -252,6 +253,7 @@ module tb_lsu;
   lsu_sector       exp_aw[$];
   lsu_sector       exp_w[$];
   lsu_sector       live_sectors[$];
+  lsu_sector       answered_sectors[$];
   int unsigned     writebacks;
   int unsigned     lanes_compared;
   int unsigned     lanes_undefined;
@@ -270,6 +272,7 @@ module tb_lsu;
   mem_txn          aw_wait[$];
   w_beat_t         w_wait[$];
   lsu_sector       id_owner[int unsigned];
+  longint unsigned id_free_from[int unsigned];
   mem_txn          r_offer;
   mem_txn          b_offer;
   bit              r_stray;
@@ -333,6 +336,13 @@ module tb_lsu;
       $display("  case %s: %0d", required_cases[i], case_value(required_cases[i]));
       if (case_value(required_cases[i]) == 0) fail($sformatf("case not reached: %s", required_cases[i]));
     end
+  endfunction
+
+  // A conditional of two string literals of different lengths is a packed
+  // value to some simulators, which pad the shorter one with NUL bytes, so
+  // names are chosen through string arguments
+  function automatic string choose(bit condition, string when_set, string when_clear);
+    return condition ? when_set : when_clear;
   endfunction
 
   function automatic string instr_text(lsu_instr it);
@@ -433,11 +443,14 @@ module tb_lsu;
   endfunction
 
   // Queues a request and returns its serial for wait_taken
-  function automatic int unsigned send(lsu_req_t req, int unsigned delay = 0);
+  // A tag names the case that the request counts once it is seen to
+  // complete: a load at its writeback, a global store at its last B
+  function automatic int unsigned send(lsu_req_t req, int unsigned delay = 0, string tag = "");
     req_item_t item;
     item.req        = req;
     item.not_before = cycle + delay;
     item.serial     = next_serial;
+    if (tag != "") serial_tag[next_serial] = tag;
     next_serial++;
     req_q.push_back(item);
     if (req.op == OpLoad && req.size != SizeIllegal) begin
@@ -756,7 +769,7 @@ module tb_lsu;
     else expect_error = model.apb_read(apb.paddr, quiet(), apb_expect);
     if (registers_on && apb.pslverr !== expect_error) begin
       fail($sformatf("pslverr %b for a %s of %h (strobes %b), expected %b", apb.pslverr,
-                     apb.pwrite ? "write" : "read", apb.paddr, apb.pstrb, expect_error));
+                     choose(apb.pwrite, "write", "read"), apb.paddr, apb.pstrb, expect_error));
     end
   endfunction
 
@@ -772,23 +785,59 @@ module tb_lsu;
       if (other.seq >= s.seq || other.address != s.address || !(other.write || s.write)) continue;
       if (!other.responded) begin
         fail($sformatf("%s of sector %h issued while the earlier %s #%0d of it is outstanding",
-                       s.write ? "AW" : "AR", s.address, other.write ? "write" : "read",
+                       choose(s.write, "AW", "AR"), s.address, choose(other.write, "write", "read"),
                        other.owner.id));
+      end
+    end
+
+    // An answered entry is still seen by the checks of the cycle after its
+    // response, so a request it held back is allocated two cycles after the
+    // response at the earliest
+    foreach (answered_sectors[i]) begin
+      lsu_sector other = answered_sectors[i];
+      if (other.seq >= s.seq || other.address != s.address || !(other.write || s.write)) continue;
+      if (cycle < other.resp_cycle + 2) begin
+        fail($sformatf("%s of sector %h issued %0d cycles after the response to the earlier %s",
+                       choose(s.write, "AW", "AR"), s.address, cycle - other.resp_cycle,
+                       choose(other.write, "write", "read")));
       end
     end
   endfunction
 
-  // Cases of requests that had to wait on an earlier one, seen from the
-  // response cycles
+  // The entry of a response is free from two cycles after it
+  function automatic void check_id_free(string channel, axi_id_t id);
+    if (id_free_from.exists(int'(id)) && cycle < id_free_from[int'(id)]) begin
+      fail($sformatf("%s ID %0d offered %0d cycles after its response", channel, id,
+                     cycle + 2 - id_free_from[int'(id)]));
+    end
+  endfunction
+
+  // Answered sectors stay listed until no request taken before their
+  // response is still to be offered
+  function automatic void prune_answered();
+    longint unsigned oldest = cycle;
+    if (exp_ar.size() != 0 && exp_ar[0].owner.take_cycle < oldest) oldest = exp_ar[0].owner.take_cycle;
+    if (exp_aw.size() != 0 && exp_aw[0].owner.take_cycle < oldest) oldest = exp_aw[0].owner.take_cycle;
+    while (answered_sectors.size() != 0 && answered_sectors[0].resp_cycle < oldest) begin
+      void'(answered_sectors.pop_front());
+    end
+  endfunction
+
+  // Ordering hazards, seen from the response cycles. The earliest hazard
+  // check of a sector falls one cycle before its first possible AR or AW
+  // valid, and an entry is seen by checks up to the cycle after its
+  // response, so an earlier request answered in or after take + 3 was
+  // outstanding at every check of the later one.
   function automatic void note_hazard(lsu_sector s);
-    foreach (live_sectors[i]) begin
-      lsu_sector other = live_sectors[i];
+    prune_answered();
+    foreach (answered_sectors[i]) begin
+      lsu_sector other = answered_sectors[i];
       string     kind;
       if (other.seq >= s.seq || other.address != s.address || !(other.write || s.write)) continue;
-      if (!other.responded || other.resp_cycle < s.owner.take_cycle) continue;
-      kind = $sformatf("%s after %s, %s warp", s.write ? "write" : "read",
-                       other.write ? "write" : "read",
-                       s.owner.warp == other.owner.warp ? "one" : "two");
+      if (other.resp_cycle + 2 < s.owner.take_cycle + GlobalFirstIssue) continue;
+      kind = $sformatf("%s after %s, %s warp", choose(s.write, "write", "read"),
+                       choose(other.write, "write", "read"),
+                       choose(s.owner.warp == other.owner.warp, "one", "two"));
       hit(kind);
       if (cycle - other.resp_cycle == ReleaseLatency) hit("release latency exact");
     end
@@ -807,6 +856,7 @@ module tb_lsu;
     if (arvalid && !ar_started) begin
       ar_started = 1;
       check_address_fields("AR", araddr, arlen, arsize, arburst);
+      check_id_free("AR", arid);
       if (exp_ar.size() == 0) begin
         fail($sformatf("AR of %h with no read expected", araddr));
       end else begin
@@ -823,6 +873,7 @@ module tb_lsu;
     if (awvalid && !aw_started) begin
       aw_started = 1;
       check_address_fields("AW", awaddr, awlen, awsize, awburst);
+      check_id_free("AW", awid);
       if (exp_aw.size() == 0) begin
         fail($sformatf("AW of %h with no write expected", awaddr));
       end else begin
@@ -924,6 +975,7 @@ module tb_lsu;
   function automatic void retire_sector(lsu_sector s);
     s.responded  = 1;
     s.resp_cycle = cycle;
+    answered_sectors.push_back(s);
     foreach (live_sectors[i]) begin
       if (live_sectors[i] == s) begin
         live_sectors.delete(i);
@@ -940,9 +992,12 @@ module tb_lsu;
         r_stray = 0;
         model.stray_read();
         hit("stray read");
+        if (cycle == first_cycle_after_reset) hit("stray read in first cycle");
+        if (!quiet()) hit("stray read under traffic");
       end else if (r_offer != null) begin
         lsu_sector s = r_offer.item;
         id_owner.delete(int'(r_offer.id));
+        id_free_from[int'(r_offer.id)] = cycle + 2;
         retire_sector(s);
         s.owner.reads_done = s.owner.reads_done + 1;
         last_r_cycle  = cycle;
@@ -958,11 +1013,15 @@ module tb_lsu;
         b_stray = 0;
         model.stray_write();
         hit("stray write");
+        if (cycle == first_cycle_after_reset) hit("stray write in first cycle");
+        if (!quiet()) hit("stray write under traffic");
       end else if (b_offer != null) begin
         lsu_sector s = b_offer.item;
         id_owner.delete(int'(b_offer.id));
+        id_free_from[int'(b_offer.id)] = cycle + 2;
         retire_sector(s);
         s.owner.writes_done = s.owner.writes_done + 1;
+        if (s.owner.stores_complete() && s.owner.tag != "") hit(s.owner.tag);
         last_b_cycle  = cycle;
         last_activity = cycle;
         // A failed write may or may not reach memory, and the model forgets
@@ -1021,6 +1080,10 @@ module tb_lsu;
         fail($sformatf("fence #%0d completed with %0d of %0d writes of %s answered", f.id,
                        earlier.writes_done, earlier.sector_count, instr_text(earlier)));
       end
+      if (earlier.store && earlier.live == '0) begin
+        hit($sformatf("no live lane %s store, fence after it",
+                      earlier.global_space ? "global" : "shared"));
+      end
     end
     foreach (pending_load[key]) begin
       if (pending_load[key].warp == warp && pending_load[key].id > f.id) begin
@@ -1034,6 +1097,7 @@ module tb_lsu;
 
   function automatic void check_load_wb(lsu_wb_t w);
     int unsigned key = dst_key(w.warp, w.dst);
+    int unsigned errors_before = errors;
     lsu_instr    it;
     if (!pending_load.exists(key)) begin
       fail($sformatf("load writeback of warp %0d dst %0d with no load pending", w.warp, w.dst));
@@ -1076,6 +1140,10 @@ module tb_lsu;
                        w.data[i], it.wb.data[i], it.address[i]));
       end
     end
+    if (it.live == '0) begin
+      hit($sformatf("no live lane %s load written back", it.global_space ? "global" : "shared"));
+    end
+    if (it.tag != "" && errors == errors_before) hit(it.tag);
   endfunction
 
   function automatic void monitor_writeback();
@@ -1109,6 +1177,10 @@ module tb_lsu;
     if (it.out_of_range != '0) hit("shared range");
     if (it.fence) begin
       foreach (pending_load[key]) if (pending_load[key].warp == it.warp) it.ordered.push_back(pending_load[key]);
+      foreach (open_sstores[i]) if (open_sstores[i].warp == it.warp) it.ordered.push_back(open_sstores[i]);
+      for (int i = 0; i < open_gstores[it.warp].size(); i++) begin
+        if (open_gstores[it.warp][i].live == '0) it.ordered.push_back(open_gstores[it.warp][i]);
+      end
       prune_global_stores(it.warp);
       for (int i = 0; i < open_gstores[it.warp].size(); i++) begin
         it.ordered.push_back(open_gstores[it.warp][i]);
@@ -1116,9 +1188,7 @@ module tb_lsu;
       fence_q[it.warp].push_back(it);
       return;
     end
-    hit($sformatf("%s %s", it.global_space ? "global" : "shared", it.load ? "load" : "store"));
-    if (it.live == '0) hit($sformatf("no live lane %s %s", it.global_space ? "global" : "shared",
-                                     it.load ? "load" : "store"));
+    hit($sformatf("%s %s", it.global_space ? "global" : "shared", choose(it.load, "load", "store")));
     if (!it.global_space && it.degree > 1) hit("shared conflict");
     if (it.store && it.req.size != Size32) hit("sub-word store");
     if (it.load && it.req.sign && it.req.size != Size32) hit("signed load");
@@ -1151,6 +1221,10 @@ module tb_lsu;
       next_id++;
       it.take_cycle = cycle;
       by_serial[req_serial] = it;
+      if (serial_tag.exists(req_serial)) begin
+        it.tag = serial_tag[req_serial];
+        serial_tag.delete(req_serial);
+      end
       req_taken     = 1;
       last_activity = cycle;
       taken_count++;
@@ -1245,21 +1319,46 @@ module tb_lsu;
   // Reset
   // ==========================================================================
 
+  // Where a write sector is between the coalescer and its B
+  function automatic int unsigned write_stage(lsu_sector s);
+    if (!s.seen_valid) return 0;
+    if (s.take_cycle == 0 && !s.data_taken) return 1;
+    if (s.take_cycle == 0) return 3;
+    if (!s.data_taken) return 2;
+    return 4;
+  endfunction
+
+  function automatic bit write_stage_present(int unsigned stage);
+    foreach (live_sectors[i]) begin
+      if (live_sectors[i].write && !live_sectors[i].responded && write_stage(live_sectors[i]) == stage) begin
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
+  function automatic bit shared_store_just_taken();
+    return open_sstores.size() != 0 && open_sstores[$].take_cycle + 1 >= cycle;
+  endfunction
+
   // Stores not known to be complete are in flight, and the model forgets
   // the bytes they write
   function automatic void forget_in_flight();
     foreach (open_sstores[i]) begin
       model.forget_shared_store(open_sstores[i]);
       hit("reset with shared store open");
+
+      // The passes are not seen at the ports, so a store taken in the last
+      // two cycles stands for one still in the shared pipeline
+      if (open_sstores[i].take_cycle + 2 >= cycle) hit("reset with shared store just taken");
     end
     foreach (live_sectors[i]) begin
-      lsu_sector s = live_sectors[i];
-      if (!s.write) continue;
-      model.forget_sector(s);
-      if (!s.seen_valid) hit("reset with store before AW");
-      else if (s.take_cycle == 0) hit("reset with AW offered");
-      else if (!s.data_taken) hit("reset with AW taken and W not");
-      else hit("reset with store awaiting B");
+      string stages[5] = '{"reset with store before AW", "reset with AW offered",
+                           "reset with AW taken and W not", "reset with W taken and AW not",
+                           "reset with store awaiting B"};
+      if (!live_sectors[i].write) continue;
+      model.forget_sector(live_sectors[i]);
+      hit(stages[write_stage(live_sectors[i])]);
     end
   endfunction
 
@@ -1281,10 +1380,13 @@ module tb_lsu;
     exp_aw.delete();
     exp_w.delete();
     live_sectors.delete();
+    answered_sectors.delete();
+    serial_tag.delete();
     resp_q.delete();
     aw_wait.delete();
     w_wait.delete();
     id_owner.delete();
+    id_free_from.delete();
     r_offer    = null;
     b_offer    = null;
     r_stray    = 0;
@@ -1382,8 +1484,13 @@ module tb_lsu;
     logic [ApbDataWidth-1:0] want_low;
     logic [ApbDataWidth-1:0] want_high;
     logic                    error;
-    reg_read(RegCntBase + 12'(8 * n), low, want_low, error);
-    reg_read(RegCntBase + 12'(8 * n + 4), high, want_high, error);
+    for (int half = 0; half < 2; half++) begin
+      logic [ApbDataWidth-1:0] data;
+      logic [ApbDataWidth-1:0] want;
+      reg_read(RegCntBase + 12'(8 * n + 4 * half), data, want, error);
+      if (half == 0) {want_low, low} = {want, data};
+      else {want_high, high} = {want, data};
+    end
     value = {high, low};
     want  = {want_high, want_low};
   endtask
@@ -1405,13 +1512,10 @@ module tb_lsu;
 
   // Every register at an idle point
   task automatic check_registers(input string where, input bit print);
+    logic [ApbAddrWidth-1:0] registers[6] = '{RegId, RegConfig0, RegConfig1, RegCntCtrl,
+                                               RegIrqEnable, RegErrStatus};
     if (!registers_on) return;
-    check_reg(RegId, where);
-    check_reg(RegConfig0, where);
-    check_reg(RegConfig1, where);
-    check_reg(RegCntCtrl, where);
-    check_reg(RegIrqEnable, where);
-    check_reg(RegErrStatus, where);
+    foreach (registers[n]) check_reg(registers[n], where);
     step(2);
     if (irq !== model.irq_expected()) begin
       fail($sformatf("%s: irq %b, expected %b", where, irq, model.irq_expected()));
@@ -1685,27 +1789,68 @@ module tb_lsu;
   // Test list
   // ==========================================================================
 
+  // The mutant test runs the directed tests with fewer rounds
+  bit short_run;
+
+  function automatic int unsigned scaled(int unsigned count);
+    if (!short_run) return count;
+    return count < 4 ? 1 : count / 4;
+  endfunction
+
+  function automatic bit degree_in_run(int unsigned degree);
+    return !short_run || degree <= 3 || degree == Lanes;
+  endfunction
+
+  // Every test body runs in a process of its own, which run_test starts and
+  // waits for. A simulator that compiles each process to one C++ function
+  // would otherwise get the whole testbench inlined into a single one.
+  localparam int unsigned NumTests = 18;
+
+  string test_names[NumTests] = '{
+    "random", "latency", "stream", "efficiency", "conflicts", "subword", "global_patterns",
+    "sector_order", "reverse_b", "full_table", "no_slot", "fence_traffic", "empty_mask",
+    "errors", "wb_backpressure", "reset_traffic", "mutant", "model_cases"
+  };
+  bit    test_go[NumTests];
+
   task automatic run_test(input string name);
-    case (name)
-      "random":          test_random();
-      "latency":         test_latency();
-      "stream":          test_stream();
-      "efficiency":      test_efficiency();
-      "conflicts":       test_conflicts();
-      "subword":         test_subword();
-      "global_patterns": test_global_patterns();
-      "sector_order":    test_sector_order();
-      "reverse_b":       test_reverse_b();
-      "full_table":      test_full_table();
-      "no_slot":         test_no_slot();
-      "fence_traffic":   test_fence_traffic();
-      "empty_mask":      test_empty_mask();
-      "errors":          test_errors();
-      "wb_backpressure": test_wb_backpressure();
-      "reset_traffic":   test_reset_traffic();
-      default:           fail($sformatf("unknown test %s", name));
-    endcase
+    int found = -1;
+    foreach (test_names[n]) if (test_names[n] == name) found = n;
+    if (found < 0) begin
+      fail($sformatf("unknown test %s", name));
+      return;
+    end
+    test_go[found] = 1;
+    wait (!test_go[found]);
   endtask
+
+`define TB_LSU_TEST_PROCESS(index, body) \
+  initial forever begin \
+    wait (test_go[index]); \
+    body(); \
+    test_go[index] = 0; \
+  end
+
+  `TB_LSU_TEST_PROCESS(0, test_random)
+  `TB_LSU_TEST_PROCESS(1, test_latency)
+  `TB_LSU_TEST_PROCESS(2, test_stream)
+  `TB_LSU_TEST_PROCESS(3, test_efficiency)
+  `TB_LSU_TEST_PROCESS(4, test_conflicts)
+  `TB_LSU_TEST_PROCESS(5, test_subword)
+  `TB_LSU_TEST_PROCESS(6, test_global_patterns)
+  `TB_LSU_TEST_PROCESS(7, test_sector_order)
+  `TB_LSU_TEST_PROCESS(8, test_reverse_b)
+  `TB_LSU_TEST_PROCESS(9, test_full_table)
+  `TB_LSU_TEST_PROCESS(10, test_no_slot)
+  `TB_LSU_TEST_PROCESS(11, test_fence_traffic)
+  `TB_LSU_TEST_PROCESS(12, test_empty_mask)
+  `TB_LSU_TEST_PROCESS(13, test_errors)
+  `TB_LSU_TEST_PROCESS(14, test_wb_backpressure)
+  `TB_LSU_TEST_PROCESS(15, test_reset_traffic)
+  `TB_LSU_TEST_PROCESS(16, test_mutant)
+  `TB_LSU_TEST_PROCESS(17, test_model_cases)
+
+`undef TB_LSU_TEST_PROCESS
 
   // ==========================================================================
   // Random traffic
@@ -1727,7 +1872,11 @@ module tb_lsu;
     declare_case("signed load");
     declare_case("read after write, one warp");
     declare_case("write after read, one warp");
+    declare_case("write after write, one warp");
+    declare_case("read after write, two warp");
+    declare_case("write after read, two warp");
     declare_case("write after write, two warp");
+    declare_case("release latency exact");
     declare_case("read error");
     declare_case("write error");
     make_pools(FullSize ? 12 : 10, 10);
@@ -1737,12 +1886,12 @@ module tb_lsu;
     set_error_sector(RegionError + lsu_addr_t'(Sector), 0, 1);
     fill_shared_pool();
     wait_quiet("fill");
-    for (int phase = 0; phase < 6; phase++) begin
+    for (int phase = 0; phase < scaled(6); phase++) begin
       mem_latency(rng.between(1, 8), rng.between(10, 60));
       mem_order_mode(rng.chance(70) ? MemRandom : (rng.chance(50) ? MemNewest : MemOldest));
       mem_backpressure(rng.between(30, 100), rng.between(30, 100), rng.between(30, 100));
       wb_backpressure(rng.between(30, 100));
-      random_traffic(FullSize ? 500 : 600, 20);
+      random_traffic(scaled(FullSize ? 500 : 600), 20);
     end
     wait_quiet("random");
   endtask
@@ -1776,9 +1925,14 @@ module tb_lsu;
     declare_case("B to AR it released");
     declare_case("R to AW it released");
     declare_case("B to AW it released");
+    declare_case("fence with nothing incomplete");
+    declare_case("fence after shared load writeback");
+    declare_case("fence after global load writeback");
+    declare_case("fence after last B");
 
     // Shared loads of each degree
     for (int d = 1; d <= Lanes; d++) begin
+      if (!degree_in_run(d)) continue;
       run(make_store(0, SpaceShared, Size32, '1, lanes_degree(d, 2), random_words()), it);
       wait_idle("shared store");
       run(make_load(1, SpaceShared, Size32, 0, 3, '1, lanes_degree(d, 2)), it);
@@ -1835,6 +1989,36 @@ module tb_lsu;
                      ReleaseLatency);
       wait_idle(what);
     end
+
+    // Fences alone, behind one load of each space, and behind one store
+    // whose sectors are answered newest first
+    run(make_fence(4 % Warps), it);
+    expect_latency("fence with nothing incomplete", it.wb_valid_cycle - it.take_cycle, FenceIdle);
+    wait_idle("idle fence");
+    for (int sp = 0; sp < 2; sp++) begin
+      string what = sp == 0 ? "fence after shared load writeback" :
+                              "fence after global load writeback";
+      first = null;
+      wait_taken(send(make_load(4 % Warps, lsu_space_e'(sp), Size32, 0, 12, '1,
+                                sp == 0 ? lanes_degree(1, 2) : lanes_linear(RegionLow, 4))), first);
+      wait_taken(send(make_fence(4 % Warps)), it);
+      wait_done(it);
+      expect_latency(what, it.wb_valid_cycle - first.wb_cycle, FenceAfterLoad);
+      wait_idle(what);
+    end
+    mem_order_mode(MemNewest);
+    mem_gap = 5;
+    wait_taken(send(make_store(4 % Warps, SpaceGlobal, Size32, '1, lanes_linear(RegionHigh, 4),
+                               random_words())), first);
+    wait_taken(send(make_fence(4 % Warps)), it);
+    wait_done(it);
+    begin
+      longint unsigned last_b = 0;
+      foreach (first.sectors[n]) if (first.sectors[n].resp_cycle > last_b) last_b = first.sectors[n].resp_cycle;
+      expect_latency("fence after last B", it.wb_valid_cycle - last_b, FenceAfterWrite);
+    end
+    mem_gap = 0;
+    mem_order_mode(MemOldest);
   endtask
 
   // Steady-state rates over a window of 1,000 cycles that starts 100
@@ -1857,9 +2041,57 @@ module tb_lsu;
     end
   endtask
 
+  // The first instruction of a stream meets an idle unit, so its latencies
+  // are the datasheet's. Those of the rest are printed, and the memory is
+  // checked to have answered every read in exactly 24 cycles.
+  function automatic void stream_latency(string what, int unsigned serials[$]);
+    longint unsigned low[3] = '{'1, '1, '1};
+    longint unsigned high[3] = '{0, 0, 0};
+    string           names[3] = '{"take to first AR or AW", "last R to writeback",
+                                  "take to writeback"};
+    foreach (serials[n]) begin
+      lsu_instr        it = by_serial[serials[n]];
+      longint unsigned seen[3] = '{0, 0, 0};
+      bit              valid[3] = '{0, 0, 0};
+      if (it.global_space) begin
+        seen[0]  = it.sectors[0].valid_cycle - it.take_cycle;
+        valid[0] = 1;
+        foreach (it.sectors[k]) begin
+          if (it.sectors[k].resp_cycle - it.sectors[k].take_cycle != 24 && !it.store) begin
+            fail($sformatf("%s: memory answered in %0d cycles", what,
+                           it.sectors[k].resp_cycle - it.sectors[k].take_cycle));
+          end
+        end
+        if (it.load) begin
+          seen[1]  = it.wb_valid_cycle - it.sectors[it.sector_count-1].resp_cycle;
+          valid[1] = 1;
+        end
+      end else begin
+        seen[2]  = it.wb_valid_cycle - it.take_cycle;
+        valid[2] = 1;
+      end
+      for (int m = 0; m < 3; m++) begin
+        if (!valid[m]) continue;
+        if (seen[m] < low[m]) low[m] = seen[m];
+        if (seen[m] > high[m]) high[m] = seen[m];
+        if (n == 0) begin
+          expect_latency($sformatf("%s, first, %s", what, names[m]), seen[m],
+                         m == 0 ? GlobalFirstIssue : (m == 1 ? GatherLatency : SharedOnePass));
+        end
+      end
+    end
+    for (int m = 0; m < 3; m++) begin
+      if (high[m] != 0) begin
+        $display("latency %s, %s: %0d to %0d over %0d instructions", what, names[m], low[m],
+                 high[m], serials.size());
+      end
+    end
+  endfunction
+
   task automatic test_stream();
     lsu_instr    scratch;
     int unsigned count;
+    int unsigned serials[$];
     mem_fixed(24);
     wb_backpressure(100);
     declare_case("shared loads taken");
@@ -1869,6 +2101,10 @@ module tb_lsu;
     declare_case("global load AR");
     declare_case("global store AW");
     declare_case("global store W");
+    declare_case("shared load stream, first, take to writeback");
+    declare_case("global load stream, first, take to first AR or AW");
+    declare_case("global load stream, first, last R to writeback");
+    declare_case("global store stream, first, take to first AR or AW");
     if (!FullSize) begin
       fail("the stream test needs the full size");
       return;
@@ -1881,13 +2117,15 @@ module tb_lsu;
     count = 1300;
     clear_rate_logs();
     log_rates = 1;
+    serials.delete();
     for (int n = 0; n < count; n++) begin
-      void'(send(make_load(n % Warps, SpaceShared, Size32, 0, (n / Warps) % Regs, '1,
-                           lanes_degree(1, 0))));
+      serials.push_back(send(make_load(n % Warps, SpaceShared, Size32, 0, (n / Warps) % Regs, '1,
+                                       lanes_degree(1, 0))));
     end
     wait_idle("shared load stream");
     stream_window("shared loads taken", take_log, 1000, 1000);
     stream_window("shared load writebacks", wb_log, 1000, 1000);
+    stream_latency("shared load stream", serials);
 
     clear_rate_logs();
     for (int n = 0; n < count; n++) begin
@@ -1907,22 +2145,27 @@ module tb_lsu;
 
     // Four sectors per instruction, every sector new
     clear_rate_logs();
+    serials.delete();
     for (int n = 0; n < 400; n++) begin
-      void'(send(make_load(n % Warps, SpaceGlobal, Size32, 0, (n / Warps) % Regs, '1,
-                           lanes_linear(RegionStream + lsu_addr_t'(n * Lanes * 4), 4))));
+      serials.push_back(send(make_load(n % Warps, SpaceGlobal, Size32, 0, (n / Warps) % Regs, '1,
+                                       lanes_linear(RegionStream + lsu_addr_t'(n * Lanes * 4), 4))));
     end
     wait_idle("global load stream");
     stream_window("global load AR", ar_log, 1000, 1000);
+    stream_latency("global load stream", serials);
 
     clear_rate_logs();
+    serials.delete();
     for (int n = 0; n < 400; n++) begin
-      void'(send(make_store(n % Warps, SpaceGlobal, Size32, '1,
-                            lanes_linear(RegionStream + 32'h0100_0000 + lsu_addr_t'(n * Lanes * 4), 4),
-                            random_words())));
+      serials.push_back(send(make_store(n % Warps, SpaceGlobal, Size32, '1,
+                                        lanes_linear(RegionStream + 32'h0100_0000 +
+                                                     lsu_addr_t'(n * Lanes * 4), 4),
+                                        random_words())));
     end
     wait_idle("global store stream");
     stream_window("global store AW", aw_log, 1000, 1000);
     stream_window("global store W", w_log, 1000, 1000);
+    stream_latency("global store stream", serials);
     log_rates = 0;
   endtask
 
@@ -2002,35 +2245,68 @@ module tb_lsu;
   // ==========================================================================
 
   // Conflict-free, broadcast and every degree, for loads and word and byte
-  // stores
-  task automatic test_conflicts();
+  // stores. Each instruction runs alone between two counter reads, so the
+  // degree counts once SHARED_PASSES and CONFLICT_PASSES show it.
+  task automatic shared_alone(input lsu_req_t req, input string what, input int unsigned degree);
     lsu_instr it;
+    clear_counters();
+    run(req, it);
+    wait_idle(what);
+    check_counters(what, 0);
+    if (it == null || it.degree != degree) begin
+      fail($sformatf("%s: test built degree %0d, model says %0d", what, degree,
+                     it == null ? 0 : it.degree));
+    end else if (counter_seen[CntSharedPasses] == degree &&
+                 counter_seen[CntConflictPass] == degree - 1) begin
+      hit(what);
+    end
+  endtask
+
+  task automatic test_conflicts();
     wb_backpressure(100);
     declare_case("shared degree 1");
     declare_case("shared broadcast");
-    for (int d = 2; d <= Lanes; d++) declare_case($sformatf("shared degree %0d", d));
+    for (int d = 2; d <= Lanes; d++) if (degree_in_run(d)) declare_case($sformatf("shared degree %0d", d));
     for (int d = 1; d <= Lanes; d++) begin
-      void'(send(make_store(d % Warps, SpaceShared, Size32, '1, lanes_degree(d, 0), random_words())));
-      void'(send(make_store(d % Warps, SpaceShared, Size8, rng.mask(), lanes_degree(d, 0),
-                            random_words())));
-      run(make_load(d % Warps, SpaceShared, Size32, 0, 9, '1, lanes_degree(d, 0)), it);
-      if (it.degree == d) hit($sformatf("shared degree %0d", d));
-      else fail($sformatf("test built degree %0d, model says %0d", d, it.degree));
+      if (!degree_in_run(d)) continue;
+      declare_case($sformatf("shared word store degree %0d", d));
+      declare_case($sformatf("shared byte store degree %0d", d));
     end
-    run(make_load(0, SpaceShared, Size32, 0, 10, '1, lanes_same(shared_address(0, 0))), it);
-    if (it.degree == 1) hit("shared broadcast");
+    for (int d = 1; d <= Lanes; d++) begin
+      if (!degree_in_run(d)) continue;
+      shared_alone(make_store(d % Warps, SpaceShared, Size32, '1, lanes_degree(d, 0),
+                              random_words()), $sformatf("shared word store degree %0d", d), d);
+      shared_alone(make_store(d % Warps, SpaceShared, Size8, '1, lanes_degree(d, 0),
+                              random_words()), $sformatf("shared byte store degree %0d", d), d);
+      if (counter_seen[CntRmwPasses] != d) begin
+        fail($sformatf("byte store of degree %0d: RMW_PASSES %0d", d, counter_seen[CntRmwPasses]));
+      end
+      shared_alone(make_load(d % Warps, SpaceShared, Size32, 0, 9, '1, lanes_degree(d, 0)),
+                   $sformatf("shared degree %0d", d), d);
+    end
+    shared_alone(make_load(0, SpaceShared, Size32, 0, 10, '1, lanes_same(shared_address(0, 0))),
+                 "shared broadcast", 1);
+
+    // Degrees at random, back to back, with stores between them
     wb_backpressure(60);
     for (int n = 0; n < 100; n++) begin
       int unsigned d = rng.between(1, Lanes);
+      if (rng.chance(30)) begin
+        void'(send(make_store(n % Warps, SpaceShared, rng.chance(50) ? Size32 : Size8, rng.mask(),
+                              lanes_degree(d, 0), random_words())));
+      end
       void'(send(make_load(n % Warps, SpaceShared, Size32, 0, 11 + n / Warps, '1,
                            lanes_degree(d, 0))));
     end
   endtask
 
   // Byte and halfword stores merging into one word, and several lanes
-  // writing one byte, in both spaces
+  // writing one byte, in both spaces. The stores of a round are sent back
+  // to back, and the cases count once every read-back load of the word was
+  // compared without a mismatch.
   task automatic test_subword();
     lsu_instr it;
+    lsu_instr same_byte;
     declare_case("shared merge in one store");
     declare_case("shared merge over stores");
     declare_case("shared same-byte writers");
@@ -2042,8 +2318,11 @@ module tb_lsu;
       lsu_space_e  space = lsu_space_e'(sp);
       lsu_addr_t   word = sp == 0 ? shared_address(5, 7) : RegionHigh + 8;
       string       name = sp == 0 ? "shared" : "global";
-      for (int round = 0; round < 8; round++) begin
-        lane_mask_t first_four = lane_mask_t'(4'hf);
+      for (int round = 0; round < scaled(8); round++) begin
+        lane_mask_t  first_four = lane_mask_t'(4'hf);
+        int unsigned errors_before = errors;
+        int unsigned serial;
+        bit          compared = 1;
         void'(send(make_store(0, space, Size32, 1, lanes_same(word), random_words())));
         void'(send(make_store(0, space, Size8, first_four, lanes_linear(word, 1), random_words())));
         void'(send(make_store(1, space, Size16, 3, lanes_linear(word, 2), random_words())));
@@ -2051,19 +2330,20 @@ module tb_lsu;
           void'(send(make_store(b % Warps, space, Size8, 1, lanes_same(word + lsu_addr_t'(b)),
                                 random_words())));
         end
-        void'(send(make_store(2 % Warps, space, Size8, rng.mask() | 1,
-                              lanes_same(word + lsu_addr_t'(rng.below(4))), random_words())));
-        void'(send(make_store(3 % Warps, space, Size16, rng.mask() | 1,
+        serial = send(make_store(2 % Warps, space, Size8, rng.mask() | 3,
+                                 lanes_same(word + lsu_addr_t'(rng.below(4))), random_words()));
+        void'(send(make_store(3 % Warps, space, Size16, rng.mask() | 3,
                               lanes_same(word + lsu_addr_t'(2 * rng.below(2))), random_words())));
         for (int size = 0; size < 3; size++) begin
           for (int sign = 0; sign < 2; sign++) begin
             run(make_load(0, space, lsu_size_e'(size), sign, 20 + 2 * size + sign, '1,
                           lanes_in_word(word, lsu_size_e'(size))), it);
+            if (it == null || !it.done || it.compare != '1) compared = 0;
           end
         end
-
-        // The cases count once the word was read back and compared
-        if (it.done && it.compare[0]) begin
+        wait_taken(serial, same_byte);
+        if (compared && errors == errors_before && same_byte != null &&
+            $countones(same_byte.live) > 1) begin
           hit($sformatf("%s merge in one store", name));
           hit($sformatf("%s merge over stores", name));
           hit($sformatf("%s same-byte writers", name));
@@ -2081,11 +2361,11 @@ module tb_lsu;
     wb_backpressure(70);
     for (int s = 0; s < 3; s++) begin
       for (int p = 0; p < 3; p++) begin
-        string      pattern = p == 0 ? "coalesced" : (p == 1 ? "strided" : "scattered");
+        string      pattern = choose(p == 0, "coalesced", choose(p == 1, "strided", "scattered"));
         lsu_size_e  size = lsu_size_e'(s);
         declare_case($sformatf("global %s store size %0d", pattern, size_bytes(size)));
         declare_case($sformatf("global %s load size %0d", pattern, size_bytes(size)));
-        for (int n = 0; n < 12; n++) begin
+        for (int n = 0; n < scaled(12); n++) begin
           lane_addrs_t address;
           lsu_addr_t   base = RegionHigh + lsu_addr_t'(n * 1024);
           case (p)
@@ -2094,11 +2374,11 @@ module tb_lsu;
             default: address = lanes_scattered(base, 8, size);
           endcase
           void'(send(make_store(n % Warps, SpaceGlobal, size, rng.chance(30) ? rng.mask() : '1,
-                                address, random_words())));
-          hit($sformatf("global %s store size %0d", pattern, size_bytes(size)));
+                                address, random_words()), 0,
+                     $sformatf("global %s store size %0d", pattern, size_bytes(size))));
           void'(send(make_load(n % Warps, SpaceGlobal, size, rng.below(2), free_dst(n % Warps),
-                               '1, address)));
-          hit($sformatf("global %s load size %0d", pattern, size_bytes(size)));
+                               '1, address), 0,
+                     $sformatf("global %s load size %0d", pattern, size_bytes(size))));
         end
         wait_quiet(pattern);
       end
@@ -2117,7 +2397,8 @@ module tb_lsu;
     declare_case("read after write, two warp");
     declare_case("write after read, two warp");
     declare_case("write after write, two warp");
-    for (int n = 0; n < 120; n++) begin
+    declare_case("release latency exact");
+    for (int n = 0; n < scaled(120); n++) begin
       lsu_addr_t   sector = RegionLow + lsu_addr_t'(rng.below(3) * Sector);
       int unsigned first_warp = rng.below(Warps);
       int unsigned second_warp = rng.chance(50) ? first_warp : (first_warp + 1) % Warps;
@@ -2142,7 +2423,7 @@ module tb_lsu;
     int unsigned sectors = Lanes < 4 ? Lanes : 4;
     declare_case("fence after B answered in reverse");
     mem_fixed(2);
-    for (int round = 0; round < 4; round++) begin
+    for (int round = 0; round < scaled(4); round++) begin
       mem_hold(1);
       wait_taken(send(make_store(round % Warps, SpaceGlobal, Size32, '1,
                                  lanes_linear(RegionHigh + lsu_addr_t'(round * 512),
@@ -2196,24 +2477,54 @@ module tb_lsu;
   task automatic test_no_slot();
     int unsigned most = 0;
     declare_case("loads beyond the slots");
+    declare_case("every slot busy, later load waits");
     declare_case("slot stalls counted");
     mem_fixed(4);
     clear_counters();
     for (int phase = 0; phase < 2; phase++) begin
+      int unsigned serials[$];
       if (phase == 0) mem_hold(1);
       else wb_hold = 1;
       for (int n = 0; n < Slots + 6; n++) begin
-        void'(send(make_load(n % Warps, SpaceGlobal, Size32, 0, n / Warps + 8 * phase, 1,
-                             lanes_same(RegionHigh + lsu_addr_t'(n * Sector)))));
+        serials.push_back(send(make_load(n % Warps, SpaceGlobal, Size32, 0, n / Warps + 8 * phase,
+                                         1, lanes_same(RegionHigh + lsu_addr_t'(n * Sector)))));
       end
       for (int k = 0; k < 200; k++) begin
         if (pending_load.size() > most) most = pending_load.size();
         step(1);
       end
       if (most > Slots) hit("loads beyond the slots");
+
+      // With no R returned no slot can free, so exactly the first Slots
+      // loads have issued their AR, and the next one waits for an R
+      if (phase == 0) begin
+        int unsigned issued = 0;
+        foreach (serials[i]) begin
+          if (by_serial.exists(serials[i]) && by_serial[serials[i]].sectors[0].seen_valid) issued++;
+        end
+        if (issued != Slots) begin
+          fail($sformatf("%0d loads issued their AR with %0d gather slots and no R returned",
+                         issued, Slots));
+        end
+      end
       mem_hold(0);
       wb_hold = 0;
       wait_idle("slots");
+      if (phase == 0) begin
+        longint unsigned first_r = '1;
+        lsu_instr        waiting = by_serial[serials[Slots]];
+        for (int i = 0; i < Slots; i++) begin
+          if (by_serial[serials[i]].sectors[0].resp_cycle < first_r) begin
+            first_r = by_serial[serials[i]].sectors[0].resp_cycle;
+          end
+        end
+        if (waiting.sectors[0].valid_cycle <= first_r) begin
+          fail($sformatf("load beyond the slots issued its AR in cycle %0d, first R in %0d",
+                         waiting.sectors[0].valid_cycle, first_r));
+        end else begin
+          hit("every slot busy, later load waits");
+        end
+      end
     end
     check_counters("no slot", 1);
     if (counter_seen[CntSlotStalls] != 0) hit("slot stalls counted");
@@ -2230,6 +2541,7 @@ module tb_lsu;
     declare_case("fence with later loads pending");
     declare_case("second fence held");
     declare_case("fence of another warp not ordered");
+    declare_case("later store does not delay fence");
 
     // Store held in the AW queue
     mem_fixed(6);
@@ -2254,10 +2566,34 @@ module tb_lsu;
     wait_taken(send(make_fence(1 % Warps)), other);
     wait_done(other);
     if (!fence.done) hit("fence of another warp not ordered");
-    wait_taken(send(make_fence(0)), other);
-    if (!fence.done) hit("second fence held");
-    wait_done(other);
-    if (other.wb_cycle <= fence.wb_cycle) fail("second fence of a warp completed before the first");
+
+
+    // The second fence of warp 0 is taken and held in the intake, so a
+    // request of another warp behind it waits on the port until the first
+    // fence has completed, which needs the store's last B
+    begin
+      int unsigned     second = send(make_fence(0));
+      int unsigned     behind = send(make_load(1 % Warps, SpaceShared, Size32, 0, 30, '1,
+                                               lanes_degree(1, 0)));
+      lsu_instr        later;
+      longint unsigned last_b = 0;
+      wait_taken(second, other);
+      wait_taken(behind, later);
+      wait_done(other);
+      wait_done(later);
+      foreach (store.sectors[n]) if (store.sectors[n].resp_cycle > last_b) last_b = store.sectors[n].resp_cycle;
+      if (other == null || later == null) begin
+        fail("second fence or the request behind it was never taken");
+      end else if (!store.stores_complete() || later.take_cycle <= last_b ||
+                   later.take_cycle <= other.take_cycle) begin
+        fail($sformatf("second fence taken in cycle %0d, request behind it in %0d, last B in %0d",
+                       other.take_cycle, later.take_cycle, last_b));
+      end else if (other.wb_cycle <= fence.wb_cycle) begin
+        fail("second fence of a warp completed before the first");
+      end else if (later.take_cycle > other.take_cycle + 20) begin
+        hit("second fence held");
+      end
+    end
     wait_idle("store in flight");
 
     // A fence behind one store, then a stream of loads of the warp
@@ -2275,6 +2611,20 @@ module tb_lsu;
     end
     if (!fence.done) fail("fence did not complete under a stream of later loads");
     wait_idle("later loads");
+
+    // A store taken in the cycle after the fence, whose B is held back
+    mem_fixed(6);
+    mem_hold(1);
+    wait_taken(send(make_fence(2 % Warps)), fence);
+    wait_taken(send(make_store(2 % Warps, SpaceGlobal, Size32, '1, lanes_linear(RegionHigh, 4),
+                               random_words())), store);
+    for (int k = 0; k < 100 && !fence.done; k++) step(1);
+    if (!fence.done) fail("fence waited for a store taken after it");
+    else if (store.take_cycle == fence.take_cycle + 1 && !store.stores_complete()) begin
+      hit("later store does not delay fence");
+    end
+    mem_hold(0);
+    wait_idle("later store");
 
     // The same on the shared space
     void'(send(make_store(3 % Warps, SpaceShared, Size8, '1, lanes_degree(4, 0), random_words())));
@@ -2295,8 +2645,8 @@ module tb_lsu;
     lsu_instr it;
     for (int sp = 0; sp < 2; sp++) begin
       string name = sp == 0 ? "shared" : "global";
-      declare_case($sformatf("no live lane %s load", name));
-      declare_case($sformatf("no live lane %s store", name));
+      declare_case($sformatf("no live lane %s load written back", name));
+      declare_case($sformatf("no live lane %s store, fence after it", name));
     end
     declare_case("fence");
     wb_backpressure(70);
@@ -2346,7 +2696,7 @@ module tb_lsu;
     misalign_percent = 15;
     range_percent    = 15;
     weight_illegal   = 8;
-    random_traffic(FullSize ? 600 : 800, 10);
+    random_traffic(scaled(FullSize ? 600 : 800), 10);
     wait_idle("errors");
     check_registers("after traffic", 0);
 
@@ -2364,7 +2714,46 @@ module tb_lsu;
     end
     step(4);
     check_registers("strays", 0);
+
+    // Stray responses under shared traffic, with the global path empty
+    global_percent = 0;
+    stray_traffic(scaled(FullSize ? 300 : 400));
+    wait_idle("stray traffic");
+    check_registers("stray traffic", 0);
+    random_defaults();
     random_traffic(200, 10);
+  endtask
+
+  function automatic bit global_empty();
+    if (exp_ar.size() != 0 || exp_aw.size() != 0 || exp_w.size() != 0) return 0;
+    if (resp_q.size() != 0 || aw_wait.size() != 0 || w_wait.size() != 0) return 0;
+    if (id_owner.size() != 0 || r_offer != null || b_offer != null) return 0;
+    if (req_valid && req_bus.space == SpaceGlobal && req_bus.op inside {OpLoad, OpStore}) return 0;
+    foreach (req_q[i]) begin
+      if (req_q[i].req.space == SpaceGlobal && req_q[i].req.op inside {OpLoad, OpStore}) return 0;
+    end
+    foreach (pending_load[key]) if (pending_load[key].global_space) return 0;
+    return 1;
+  endfunction
+
+  // A stray response is looked up in the cycle after its handshake, so one
+  // is sent only while no global request is queued, in the unit or waiting
+  // for its response
+  task automatic stray_traffic(input int unsigned count);
+    int unsigned sent = 0;
+    declare_case("stray read under traffic");
+    declare_case("stray write under traffic");
+    while (sent < count) begin
+      if (req_q.size() < 2) begin
+        void'(send(random_request(rng.below(traffic_warps)), rng.chance(10) ? rng.below(4) : 0));
+        sent++;
+      end
+      if (global_empty() && rng.chance(15)) begin
+        if (rng.chance(50)) stray_read_request = 1;
+        else stray_write_request = 1;
+      end
+      step(1);
+    end
   endtask
 
   // All three writeback sources wait on a held port, and after the release
@@ -2381,7 +2770,7 @@ module tb_lsu;
     mem_fixed(10);
     run(make_store(0, SpaceShared, Size32, '1, lanes_degree(1, 0), random_words()), shared_load);
     wait_idle("fill");
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < scaled(6); round++) begin
       wb_hold = 1;
       for (int k = 0; k < 3; k++) begin
         wait_taken(send(make_load(0, SpaceShared, Size32, 0, 8 * round + k, '1,
@@ -2413,7 +2802,7 @@ module tb_lsu;
 
     // Ten one-sector global loads completing while shared loads arrive
     mem_fixed(10);
-    for (int round = 0; round < 10; round++) begin
+    for (int round = 0; round < scaled(10); round++) begin
       for (int k = 0; k < 10; k++) begin
         void'(send(make_load(1 % Warps, SpaceGlobal, Size32, 0, 10 * (round % 4) + k, 1,
                              lanes_same(RegionLow + lsu_addr_t'(k * Sector)))));
@@ -2431,8 +2820,11 @@ module tb_lsu;
   // reads of all of it
   task automatic test_reset_traffic();
     lsu_instr it;
-    declare_case("reset with shared store open");
+    declare_case("reset with shared store just taken");
     declare_case("reset with store before AW");
+    declare_case("reset with AW offered");
+    declare_case("reset with AW taken and W not");
+    declare_case("reset with W taken and AW not");
     declare_case("reset with store awaiting B");
     declare_case("request in first cycle");
     declare_case("undefined lanes skipped");
@@ -2444,13 +2836,33 @@ module tb_lsu;
     weight_store = 70;
     weight_load  = 20;
     weight_fence = 4;
-    for (int round = 0; round < 6; round++) begin
+    for (int round = 0; round < (short_run ? 4 : 12); round++) begin
       int unsigned serial;
       int unsigned undefined_before;
       mem_latency(5, 60);
-      mem_backpressure(rng.between(20, 100), rng.between(20, 100), rng.between(20, 100));
+      // Slow AW, slow W, both slow, then both at random, so that the reset
+      // finds writes offered and writes between AW and W in both orders
+      case (round % 4)
+        0:       mem_backpressure(rng.between(20, 100), 10, 10);
+        1:       mem_backpressure(rng.between(20, 100), 100, 15);
+        2:       mem_backpressure(rng.between(20, 100), 15, 100);
+        default: mem_backpressure(rng.between(20, 100), rng.between(20, 100), rng.between(20, 100));
+      endcase
       wb_backpressure(rng.between(40, 100));
       random_traffic(rng.between(40, 200), 5);
+
+      // The reset waits a little for a write in the stage of the round, and
+      // in the last kind of round also for a shared store just taken
+      for (int k = 0; k < 200 && !(write_stage_present(round % 4 + 1) &&
+                                   (round % 4 != 3 || shared_store_just_taken())); k++) begin
+        if (req_q.size() < 2 && round % 4 == 3) begin
+          void'(send(make_store(rng.below(traffic_warps), SpaceShared, Size32, random_mask(),
+                                random_addresses(SpaceShared, Size32), random_words())));
+        end else if (req_q.size() < 2) begin
+          void'(send(random_request(rng.below(traffic_warps))));
+        end
+        step(1);
+      end
       reset_assert();
       repeat (rng.between(1, 4)) @(posedge clk);
 
@@ -2499,6 +2911,8 @@ module tb_lsu;
     int unsigned             serial;
     declare_case("request in first cycle");
     declare_case("APB read in first cycle");
+    declare_case("stray read in first cycle");
+    declare_case("stray write in first cycle");
     mem_fixed(3);
     wb_backpressure(100);
     for (int round = 0; round < 4; round++) begin
@@ -2507,6 +2921,13 @@ module tb_lsu;
       serial = send(round % 2 == 0 ?
                     make_load(round, SpaceGlobal, Size32, 0, 1, '1, lanes_linear(RegionLow, 4)) :
                     make_load(round, SpaceShared, Size32, 0, 1, '1, lanes_degree(1, 0)));
+
+      // R and B in the first cycle as well, while no global request is in the
+      // unit, so both are stray
+      if (round % 2 == 1) begin
+        stray_read_request  = 1;
+        stray_write_request = 1;
+      end
       reset_release();
       @(posedge clk);
       #1;
@@ -2527,6 +2948,248 @@ module tb_lsu;
       end
       wait_idle("first cycle");
     end
+  endtask
+
+  // ==========================================================================
+  // Protocol model cases
+  // ==========================================================================
+
+  function automatic longint unsigned last_response(lsu_instr it);
+    longint unsigned last = 0;
+    foreach (it.sectors[n]) if (it.sectors[n].resp_cycle > last) last = it.sectors[n].resp_cycle;
+    return last;
+  endfunction
+
+  function automatic void expect_at_least(string what, longint unsigned seen,
+                                          longint unsigned least);
+    $display("model %s: %0d (at least %0d)", what, seen, least);
+    if (seen < least) fail($sformatf("%s: %0d, expected at least %0d", what, seen, least));
+    else hit(what);
+  endfunction
+
+  // The counterexamples and findings of the protocol models, one case
+  // counter each, in an otherwise idle unit with the port ready
+  task automatic test_model_cases();
+    lsu_instr    first;
+    lsu_instr    second;
+    lsu_instr    fence;
+    lsu_instr    other;
+    int unsigned serials[$];
+    wb_backpressure(100);
+    for (int n = 1; n <= 10; n++) declare_case($sformatf("model case %0d", n));
+
+    // 1: store then load of one sector, same warp and other warp
+    for (int warp = 0; warp < 2; warp++) begin
+      mem_fixed(20);
+      wait_taken(send(make_store(0, SpaceGlobal, Size32, '1, lanes_linear(RegionLow, 4),
+                                 random_words())), first);
+      wait_taken(send(make_load(warp % Warps, SpaceGlobal, Size32, 0, 1, '1,
+                                lanes_linear(RegionLow, 4))), second);
+      wait_done(second);
+      if (second.take_cycle != first.take_cycle + 1) fail("model case 1: load not in the next cycle");
+      expect_at_least("model case 1", second.sectors[0].valid_cycle,
+                      first.sectors[0].resp_cycle + ReleaseLatency);
+      wait_idle("model case 1");
+    end
+
+    // 2: load then store of one sector, with the hazard stalls counted
+    mem_fixed(20);
+    clear_counters();
+    wait_taken(send(make_load(0, SpaceGlobal, Size32, 0, 2, 1, lanes_same(RegionHigh))), first);
+    wait_taken(send(make_store(0, SpaceGlobal, Size32, 1, lanes_same(RegionHigh), random_words())),
+               second);
+    wait_done(second);
+    wait_idle("model case 2");
+    check_counters("model case 2", 0);
+    expect_at_least("model case 2", second.sectors[0].valid_cycle,
+                    first.sectors[0].resp_cycle + ReleaseLatency);
+    $display("model case 2: HAZARD_STALLS %0d, AW valid %0d cycles after the take",
+             counter_seen[CntHazardStalls], second.sectors[0].valid_cycle - second.take_cycle);
+    if (counter_seen[CntHazardStalls] != second.sectors[0].valid_cycle - second.take_cycle -
+                                         GlobalFirstIssue) begin
+      fail($sformatf("model case 2: HAZARD_STALLS %0d, the store waited %0d cycles",
+                     counter_seen[CntHazardStalls],
+                     second.sectors[0].valid_cycle - second.take_cycle - GlobalFirstIssue));
+    end
+
+    // 3: store over two sectors, the second answered first, then a fence
+    mem_fixed(1);
+    mem_hold(1);
+    wait_taken(send(make_store(1 % Warps, SpaceGlobal, Size32, 3,
+                               lanes_linear(RegionLow + 256, Sector), random_words())), first);
+    wait_taken(send(make_fence(1 % Warps)), fence);
+    for (int k = 0; k < 100 && resp_q.size() < 2; k++) step(1);
+    mem_order_mode(MemNewest);
+    mem_gap = 20;
+    mem_hold(0);
+    wait_done(fence);
+    if (first.sector_count == 2 && first.sectors[0].resp_cycle > first.sectors[1].resp_cycle &&
+        fence.wb_valid_cycle == first.sectors[0].resp_cycle + FenceAfterWrite) begin
+      hit("model case 3");
+    end else begin
+      fail($sformatf("model case 3: fence valid %0d, B of the first sector %0d", fence.wb_valid_cycle,
+                     first.sectors[0].resp_cycle));
+    end
+    mem_gap = 0;
+    mem_order_mode(MemOldest);
+    wait_idle("model case 3");
+
+    // 4: a fence followed by a load of its warp every cycle, alone and behind
+    // a store
+    for (int behind = 0; behind < 2; behind++) begin
+      mem_fixed(30);
+      if (behind == 1) begin
+        wait_taken(send(make_store(2 % Warps, SpaceGlobal, Size32, 1, lanes_same(RegionLow + 512),
+                                   random_words())), first);
+      end
+      wait_taken(send(make_fence(2 % Warps)), fence);
+      for (int n = 0; n < 6; n++) begin
+        void'(send(make_load(2 % Warps, SpaceGlobal, Size32, 0, 40 + n, 1,
+                             lanes_same(RegionHigh + 1024 + lsu_addr_t'(n * Sector)))));
+      end
+      wait_done(fence);
+      if (fence.later_loads_seen == 0) fail("model case 4: no later load outstanding at the fence");
+      if (behind == 0) expect_latency("model case 4", fence.wb_valid_cycle - fence.take_cycle,
+                                      FenceIdle);
+      else expect_latency("model case 4", fence.wb_valid_cycle - last_response(first),
+                          FenceAfterWrite);
+      wait_idle("model case 4");
+    end
+
+    // 5: a one-lane load answered at once, with loads behind it
+    mem_fixed(1);
+    serials.delete();
+    for (int n = 0; n < 6; n++) begin
+      serials.push_back(send(make_load(3 % Warps, SpaceGlobal, Size32, 0, 50 + n, 1,
+                                       lanes_same(RegionLow + 2048 + lsu_addr_t'(n * Sector)))));
+    end
+    wait_idle("model case 5");
+    begin
+      lsu_instr head = by_serial[serials[0]];
+      bit       close = 0;
+      for (int n = 1; n < serials.size(); n++) begin
+        lsu_instr it = by_serial[serials[n]];
+        if (it.sectors[0].valid_cycle > head.sectors[0].resp_cycle &&
+            it.sectors[0].valid_cycle <= head.sectors[0].resp_cycle + 3) close = 1;
+      end
+      if (close) hit("model case 5");
+    end
+
+    // 6: byte store then a load of its word, and two byte stores back to back
+    run(make_store(0, SpaceShared, Size32, 1, lanes_same(shared_address(9, 3)), random_words()),
+        first);
+    wait_idle("model case 6 fill");
+    void'(send(make_store(0, SpaceShared, Size8, 1, lanes_same(shared_address(9, 3, 1)),
+                          random_words())));
+    run(make_load(1 % Warps, SpaceShared, Size32, 0, 60, 1, lanes_same(shared_address(9, 3))),
+        second);
+    void'(send(make_store(0, SpaceShared, Size8, 1, lanes_same(shared_address(9, 3, 2)),
+                          random_words())));
+    void'(send(make_store(1 % Warps, SpaceShared, Size8, 1, lanes_same(shared_address(9, 3, 3)),
+                          random_words())));
+    run(make_load(1 % Warps, SpaceShared, Size32, 0, 61, 1, lanes_same(shared_address(9, 3))),
+        other);
+    if (second != null && other != null && second.done && other.done && second.compare[0] &&
+        other.compare[0]) begin
+      hit("model case 6");
+    end
+    wait_idle("model case 6");
+
+    // 7: a load over two sectors, the first answered at once and the second
+    // twenty cycles later
+    mem_fixed(1);
+    mem_gap = 20;
+    run(make_load(0, SpaceGlobal, Size32, 0, 62, 3, lanes_linear(RegionLow + 4096, Sector)), first);
+    if (first != null && first.sector_count == 2) begin
+      expect_latency("model case 7", first.wb_valid_cycle - last_response(first), GatherLatency);
+    end
+    mem_gap = 0;
+    wait_idle("model case 7");
+
+    // 8: a store, two fences of its warp and a request of another warp
+    mem_fixed(20);
+    wait_taken(send(make_store(0, SpaceGlobal, Size32, 1, lanes_same(RegionHigh + 4096),
+                               random_words())), first);
+    wait_taken(send(make_fence(0)), fence);
+    begin
+      int unsigned second_fence = send(make_fence(0));
+      int unsigned behind = send(make_load(1 % Warps, SpaceShared, Size32, 0, 63, 1,
+                                           lanes_same(shared_address(9, 3))));
+      wait_taken(second_fence, other);
+      wait_taken(behind, second);
+      wait_done(other);
+      wait_done(second);
+      $display("model case 8: request behind taken %0d cycles after the first fence's writeback valid",
+               longint'(second.take_cycle) - longint'(fence.wb_valid_cycle));
+      if (second.take_cycle <= last_response(first) || other.wb_cycle <= fence.wb_cycle) begin
+        fail("model case 8: request behind the held fence taken early, or fences out of order");
+      end else begin
+        hit("model case 8");
+      end
+    end
+    wait_idle("model case 8");
+
+    // 9: a global store with an empty mask, then a fence
+    wait_taken(send(make_store(2 % Warps, SpaceGlobal, Size32, '0, lanes_same(RegionLow),
+                               random_words())), first);
+    wait_taken(send(make_fence(2 % Warps)), fence);
+    wait_done(fence);
+    if (fence.done) hit("model case 9");
+    wait_idle("model case 9");
+
+    // 10: two fences of one warp back to back with nothing outstanding, and a
+    // request behind them
+    wait_taken(send(make_fence(3 % Warps)), fence);
+    begin
+      int unsigned second_fence = send(make_fence(3 % Warps));
+      int unsigned behind = send(make_load(0, SpaceShared, Size32, 0, 0, 1,
+                                           lanes_same(shared_address(9, 3))));
+      wait_taken(second_fence, other);
+      wait_taken(behind, second);
+      wait_done(other);
+      wait_done(second);
+      if (other.take_cycle != fence.take_cycle + 1 || second.take_cycle <= other.take_cycle + 1 ||
+          other.wb_cycle <= fence.wb_cycle) begin
+        fail($sformatf("model case 10: fences taken %0d and %0d, request behind %0d",
+                       fence.take_cycle, other.take_cycle, second.take_cycle));
+      end else begin
+        $display("model case 10: request behind taken %0d cycles after the second fence",
+                 second.take_cycle - other.take_cycle);
+        hit("model case 10");
+      end
+    end
+  endtask
+
+  // ==========================================================================
+  // Mutant run
+  // ==========================================================================
+
+  // A short pass over the directed tests and random traffic that reaches
+  // every unit, with the registers checked after each part
+  task automatic mutant_part(input string name);
+    traffic_defaults();
+    random_defaults();
+    $display("part %s", name);
+    if (name == "first_cycle") begin
+      reset_assert();
+      test_first_cycle();
+    end else begin
+      run_test(name);
+    end
+    wait_idle(name);
+    traffic_defaults();
+    check_registers(name, 0);
+    check_memory(name);
+  endtask
+
+  task automatic test_mutant();
+    string parts[$] = '{"latency", "conflicts", "subword", "global_patterns", "sector_order",
+                        "reverse_b", "full_table", "no_slot", "fence_traffic", "empty_mask",
+                        "wb_backpressure", "errors", "model_cases", "random", "reset_traffic",
+                        "first_cycle"};
+    short_run = 1;
+    if (FullSize) parts.push_back("stream");
+    foreach (parts[i]) mutant_part(parts[i]);
   endtask
 
   // ==========================================================================

@@ -12,20 +12,23 @@ package ttc_lsu_model_pkg;
   // ==========================================================================
 
   // verilog_format: off
-  localparam int unsigned ModelLanes      = LsuCfg.NumLanes;
-  localparam int unsigned ModelWarps      = LsuCfg.NumWarps;
-  localparam int unsigned ModelRegs       = LsuCfg.NumRegs;
-  localparam int unsigned ModelBanks      = LsuCfg.NumBanks;
-  localparam int unsigned ModelSector     = LsuCfg.SectorBytes;
-  localparam int unsigned CounterBits     = LsuCfg.CounterWidth;
+  localparam int unsigned ModelLanes       = LsuCfg.NumLanes;
+  localparam int unsigned ModelWarps       = LsuCfg.NumWarps;
+  localparam int unsigned ModelRegs        = LsuCfg.NumRegs;
+  localparam int unsigned ModelBanks       = LsuCfg.NumBanks;
+  localparam int unsigned ModelSector      = LsuCfg.SectorBytes;
+  localparam int unsigned CounterBits      = LsuCfg.CounterWidth;
 
   // Latencies of an otherwise idle unit with the writeback port ready
-  localparam int unsigned SharedOnePass   = 7;
-  localparam int unsigned SharedPassBase  = 6;
+  localparam int unsigned SharedOnePass    = 7;
+  localparam int unsigned SharedPassBase   = 6;
   localparam int unsigned GlobalFirstIssue = 5;
-  localparam int unsigned GlobalIssueBase = 4;
-  localparam int unsigned GatherLatency   = 4;
-  localparam int unsigned ReleaseLatency  = 3;
+  localparam int unsigned GlobalIssueBase  = 4;
+  localparam int unsigned GatherLatency    = 4;
+  localparam int unsigned ReleaseLatency   = 3;
+  localparam int unsigned FenceIdle        = 3;
+  localparam int unsigned FenceAfterLoad   = 2;
+  localparam int unsigned FenceAfterWrite  = 3;
   // verilog_format: on
 
   typedef lsu_addr_t [LaneCount-1:0] lane_addrs_t;
