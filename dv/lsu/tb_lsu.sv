@@ -2763,6 +2763,7 @@ module tb_lsu;
     lsu_instr global_load;
     lsu_instr fence;
     int unsigned start;
+    bit all_waiting;
     declare_case("all three sources waiting");
     declare_case("round robin after release");
     declare_case("shared load");
@@ -2782,17 +2783,20 @@ module tb_lsu;
                             random_words())));
       wait_taken(send(make_fence(2 % Warps)), fence);
       step(80);
-      if (global_load.reads_done == global_load.sector_count && !shared_load.done &&
-          fence.ordered.size() != 0 && fence.ordered[0].stores_complete()) begin
-        hit("all three sources waiting");
-      end
+      all_waiting = global_load.reads_done == global_load.sector_count && !shared_load.done &&
+                    fence.ordered.size() != 0 && fence.ordered[0].stores_complete();
+      if (all_waiting) hit("all three sources waiting");
       start = wb_source_log.size();
       wb_hold = 0;
       wb_backpressure(100);
       wait_quiet("release");
+      // With every source waiting, each grant goes to the source after the
+      // last winner in the order shared, global, fence
       if (wb_source_log.size() >= start + 3 && wb_source_log[start] != wb_source_log[start+1] &&
           wb_source_log[start+1] != wb_source_log[start+2] &&
-          wb_source_log[start] != wb_source_log[start+2]) begin
+          wb_source_log[start] != wb_source_log[start+2] &&
+          (!all_waiting || (wb_source_log[start+1] == (wb_source_log[start] + 1) % 3 &&
+                            wb_source_log[start+2] == (wb_source_log[start+1] + 1) % 3))) begin
         hit("round robin after release");
       end else begin
         fail($sformatf("first three writebacks after the release came from sources %0d %0d %0d",
