@@ -324,8 +324,8 @@ tests again with seeds 2 to 8. The rate and corner-case tests need the 32 warps
 of the full size and run in Verilator only in the separate full-size run of
 Section 8.5. The coverage builds leave out the checkers of the proofs, which
 the simulator's top-level runs bind in. The same target also builds and runs
-the SIMT unit's testbench, whose figure is reported and checked apart (Section
-10.7).
+the testbenches of the SIMT unit and of the load-store unit, whose figures are
+reported and checked apart (Sections 10.7 and 11.6).
 
 Only the RTL is measured, because ``dv/coverage/scope.vlt`` turns coverage off
 in the testbench files. A line counts as hit when a statement on it ran. A
@@ -876,7 +876,346 @@ The following were not run for the unit.
 - Expression and toggle coverage, and line coverage of continuous
   assignments.
 
-11. Not Run
+11. Coalescing Load-Store Unit
+==============================
+
+This section is the test plan of the load-store unit. The datasheet named
+here is the Titicaca-OC Coalescing Load-Store Unit Datasheet.
+
+11.1 Environment
+----------------
+
+The testbench ``tb_lsu`` drives the request, writeback, AXI4 and APB ports of
+``ttc_lsu_top``. Every accepted request is passed to the transaction-level
+model of ``dv/lsu/ttc_lsu_model_pkg.sv``, which predicts its writeback, its
+sector requests and the counters. The testbench compares every writeback, the
+addresses on AR, the addresses, strobes and strobed data on AW and W, the
+ordering rules of datasheet Section 6.3, the memory image after the traffic,
+every register read and every exact counter with the model, and the latencies
+and rates of datasheet Section 9 with their stated values. Its memory answers
+after a fixed or random latency, in the order of the requests, at random or
+newest first, stalls AR, AW and W at random and returns error responses on
+chosen sectors. Hold assertions on every port run in every test.
+
+Two units also have testbenches of their own. ``tb_lsu_smem`` checks the
+shared-memory path against a byte-array reference and the pass schedule of
+the datasheet, and ``tb_lsu_csr`` checks the register block against a
+register map typed in from the datasheet. The three testbenches are listed
+in the following table.
+
+============  ======================================  ======================================
+Testbench     Units                                   Reference
+============  ======================================  ======================================
+tb_lsu        ttc_lsu_top                             Transaction-level model and memory
+                                                      model of the testbench
+tb_lsu_smem   ttc_lsu_smem and its select and bank    Byte-array reference and pass
+              units, ttc_ram_sp                       schedule
+tb_lsu_csr    ttc_lsu_csr, ttc_apb_decode,            Register map and counter rules of
+              ttc_counter_bank                        the datasheet
+============  ======================================  ======================================
+
+A run passes with the testbench's pass line and no error line. Each test
+counts the cases it was written for and fails when one of them was never
+reached, and a watchdog stops a run in which nothing is taken or returned for
+5,000 cycles while a request is outstanding. The test is selected with
+``+test=NAME``, so one build runs every test of its size.
+
+11.2 Tests
+----------
+
+The tests are listed in the following table by make target. Every top-level
+target runs at the full size and, as ``test-lsu-small-*``, at the small size,
+except where the table says otherwise.
+
+==========================  ====================================================================
+Target                      Stimulus
+==========================  ====================================================================
+test-lsu-random-seedN       Six phases of mixed traffic with random memory latency, response
+                            order and back-pressure on AR, AW, W and the writeback port, with
+                            one read-error and one write-error sector. Seeds 1 to 3
+test-lsu-latency            Each latency of datasheet Section 9 in an otherwise idle unit, with
+                            a memory that answers in 24 cycles
+test-lsu-stream             Rates over windows of 1,000 cycles for shared loads and stores and
+                            for coalesced global loads and stores. Full size only
+test-lsu-efficiency         Counters per access pattern, from a clear at idle to the next idle
+                            point
+test-lsu-conflicts          Every conflict degree and a broadcast, for loads, word stores and
+                            byte stores, each alone between two counter reads, then random
+                            degrees back to back
+test-lsu-subword            Byte and halfword stores merging into one word, within one store
+                            and over several, and lanes writing one byte, in both spaces
+test-lsu-global-patterns    Coalesced, strided and scattered loads and stores of each size
+test-lsu-sector-order       Store then load, load then store and store then store on one
+                            sector, from one warp and from two, with a reordering memory
+test-lsu-reverse-b          A store's sectors answered newest first, with a fence behind it
+test-lsu-full-table         More sector requests than entries while the memory holds its
+                            answers
+test-lsu-no-slot            More global loads than gather slots while the memory holds its
+                            answers, then while the writeback port is held
+test-lsu-fence-traffic      Fences behind stores in the queue and in flight, a second fence of
+                            one warp, a fence of another warp, and a fenced warp that keeps
+                            sending loads on both spaces
+test-lsu-empty-mask         Empty masks and masks whose lanes all fail, on both spaces, each
+                            followed by a fence, more of them than gather slots
+test-lsu-errors             Every error kind under traffic, stray responses while no global
+                            request is in the unit, the status bits, their clear and the
+                            interrupt
+test-lsu-wb-backpressure    All three writeback sources waiting on a held port and their turns
+                            after the release, then ten one-sector global loads completing
+                            while shared loads arrive
+test-lsu-reset-traffic      Resets in traffic with stores in every stage, a request in the
+                            first cycle after each, then rewrites of part of the pool and reads
+                            of all of it
+test-lsu-first-cycle        A request, an APB read and stray R and B in the first cycle after
+                            each of four resets
+test-lsu-mutant             The directed tests with fewer rounds, for the mutant runs
+test-lsu-smem-full          Shared-memory path unit test. Also at the small size and with the
+                            ``fakeram7_256x32`` model behind the RAM wrapper
+                            (test-lsu-smem-macros)
+test-lsu-csr-full           Register block unit test. Also at the small and proof sizes
+==========================  ====================================================================
+
+11.3 Features and Rules
+-----------------------
+
+The rules of the datasheet are listed in the following table by datasheet
+section, with the tests that check them and the cover points that show that
+they were hit. Cover points are named by covergroup and cross or coverpoint
+of ``dv/lsu/ttc_lsu_cover.sv`` (Section 11.5). "None" means that the rule is
+checked by a directed sequence or a compare and has no bin of its own.
+
+========  ==============================  ============================  ==============================
+Section   Rule                            Tests                         Cover point
+========  ==============================  ============================  ==============================
+2         Outputs low in reset, every     test-lsu-reset-traffic,       None (cases of the tests)
+          port usable in the first        test-lsu-first-cycle
+          cycle, words of stores in
+          flight undefined
+3.1       Valid and payload held until    Hold assertions in every      cg_lsu_stall.x_port_full
+          the transfer                    test
+4.1       Operations and sizes, ILLEGAL   test-lsu-random,              cg_lsu_access.x_op_space_size,
+          taken and discarded             test-lsu-subword,             cg_lsu_error.cp_error
+                                          test-lsu-global-patterns,     (illegal)
+                                          test-lsu-errors
+4.2, 4.3  Lane addresses, failed lanes,   test-lsu-errors,              cg_lsu_error.cp_error,
+          writeback contents              test-lsu-empty-mask,          cg_lsu_degree.x_kind_degree
+                                          test-lsu-random               (empty)
+5.2       Passes, conflict degree,        test-lsu-conflicts,           cg_lsu_degree.x_kind_degree
+          broadcast, one empty pass       test-lsu-latency,
+                                          test-lsu-empty-mask,
+                                          test-lsu-smem-full
+5.3       Sub-word stores in two bank     test-lsu-subword,             cg_lsu_degree.x_kind_degree
+          cycles, highest lane wins       test-lsu-conflicts            (subword_store)
+5.4       Shared passes in acceptance     test-lsu-random,              None (model compare)
+          order                           test-lsu-subword
+6.1       One request per sector, W       test-lsu-global-patterns,     cg_lsu_sectors.x_kind_sectors
+          merge, one empty coalescer      test-lsu-subword,
+          cycle                           test-lsu-empty-mask
+6.2       Lowest free entry, AW and W     test-lsu-full-table,          cg_lsu_stall.x_port_full
+          in either order                 test-lsu-reset-traffic,       (ar, aw, w)
+                                          test-lsu-random
+6.3       Per-sector ordering             test-lsu-sector-order,        cg_lsu_hazard.cp_kind
+                                          test-lsu-random
+6.4       Gather slots                    test-lsu-no-slot,             cg_lsu_stall.x_port_full
+                                          test-lsu-empty-mask           (wb_x_full)
+7         Fence orders earlier accesses   test-lsu-fence-traffic,       cg_lsu_fence.x_waited_later,
+          only, one fence pending per     test-lsu-reverse-b,           cg_lsu_fence_held.cp_held
+          warp                            test-lsu-latency
+8         Round-robin writeback, port     test-lsu-wb-backpressure,     cg_lsu_stall.x_port_full (wb)
+          held without loss               test-lsu-no-slot
+9         Latencies and rates             test-lsu-latency,             None (cycle compare)
+                                          test-lsu-stream
+10        Error cases, warp field and     test-lsu-errors,              cg_lsu_error.cp_error
+          interrupt                       test-lsu-random,
+                                          test-lsu-first-cycle
+11.1      Requests that meet on a         test-lsu-sector-order,        cg_lsu_hazard.cp_kind
+          sector, entry or response       test-lsu-random
+          cycle (cases 1 to 8)
+11.1      Lanes on one byte, word or      test-lsu-subword,             cg_lsu_degree.x_kind_degree,
+          sector (cases 9 to 13)          test-lsu-conflicts,           cg_lsu_sectors.x_kind_sectors
+                                          test-lsu-global-patterns
+11.1      Fences and requests of their    test-lsu-fence-traffic        cg_lsu_fence.x_waited_later,
+          warp and of others (cases 14                                  cg_lsu_fence_held.cp_held
+          to 16)
+11.1      Results ready together (cases   test-lsu-wb-backpressure,     cg_lsu_stall.x_port_full (wb)
+          17 to 19)                       test-lsu-no-slot
+11.1      Error clear, two errors and     test-lsu-csr-full             None (unit test)
+          counter clear in one cycle
+          (cases 21 to 23)
+12        Registers, APB errors and       test-lsu-csr-full, counter    None (register and counter
+          counters                        checks of the top-level       values)
+                                          tests
+========  ==============================  ============================  ==============================
+
+11.4 Design Review Findings
+---------------------------
+
+Every finding of the load-store unit's review (design review, section
+Coalescing Load-Store Unit) is listed in the following table with the runs
+that cover it.
+
+=====  =====================================================  ==============================
+ID     Tests                                                  Cover point
+=====  =====================================================  ==============================
+LR-01  test-lsu-fence-traffic (a fenced warp that keeps       cg_lsu_fence.x_waited_later
+       sending loads, on both spaces)                         (waited_x_later)
+LR-02  test-lsu-empty-mask (empty and all-failed loads and    cg_lsu_degree.x_kind_degree,
+       stores on both spaces, each followed by a fence)       cg_lsu_sectors.x_kind_sectors
+                                                              (empty bins)
+LR-03  test-lsu-reset-traffic (stores in every stage at the   None (cases of the test)
+       reset, then rewrites and reads)
+LR-04  test-lsu-stream, test-lsu-latency,                     cg_lsu_stall.x_port_full (wb)
+       test-lsu-wb-backpressure
+LR-05  test-lsu-reverse-b                                     cg_lsu_fence.x_waited_later
+                                                              (waited bins)
+LR-06  make synth-lsu (full size, coalescer path)             None (timing)
+=====  =====================================================  ==============================
+
+The Murphi checks that LR-01 and LR-05 also name and the proofs of LR-01 and
+LR-02 are not part of this plan's runs (Section 11.9).
+
+11.5 Cover Points
+-----------------
+
+The covergroups of ``dv/lsu/ttc_lsu_cover.sv`` are bound into every
+instance of ``ttc_lsu_top`` and sample its internal events. The conflict
+degree is counted as the passes of an instruction and the sectors as the
+requests that its coalescer allocates, so that neither is computed again from
+the lanes. The covergroups are listed in the following table. In the degree
+and sector bins, most is the lane count of the size (32 full, 8 small).
+
+=================  ============================  ==============================================
+Covergroup         Sampled                       Coverpoints and crosses
+=================  ============================  ==============================================
+cg_lsu_access      Every load or store that      Operation (load, store) by space by size
+                   leaves the intake             (byte, halfword, word)
+cg_lsu_degree      Last pass of every shared     Kind (load, word store, sub-word store) by
+                   instruction                   degree (empty, 1, 2, 3 to most - 1, most)
+cg_lsu_sectors     Completion of every global    Kind (load, store) by sectors (empty, 1, 2,
+                   instruction in the coalescer  3 to most - 1, most)
+cg_lsu_hazard      First cycle of every wait on  Read after write, write after read, write
+                   an ordering hazard            after write
+cg_lsu_error       Every error event             The seven error kinds
+cg_lsu_fence       Every fence completion taken  Waited for an earlier access or not, by later
+                   by the writeback unit         accesses of its warp incomplete or not
+cg_lsu_fence_held  First cycle of every second   Second fence held
+                   fence held in the intake
+cg_lsu_stall       Every cycle with a valid and  Port (request, writeback, AR, AW, W) by the
+                   no ready on a port            queue in front of it full or not
+=================  ============================  ==============================================
+
+For the request port the queue is the shared or global queue that the
+instruction in the intake waits for. For the writeback port it is the shared
+result queue or the gather slots, all busy. For AR, AW and W it is the AXI
+request queue of the channel.
+
+11.6 Line and Branch Coverage
+-----------------------------
+
+``make coverage`` builds ``tb_lsu`` in Verilator at the small size and runs
+every top-level test of the small size except test-lsu-mutant, which repeats
+the directed tests with fewer rounds, and test-lsu-random with seeds 1 to 3.
+That is 18 runs, each checked for its pass line as in the simulator's tests.
+The unit is reported and checked apart from the operand collector and the
+SIMT unit. Its figure counts every RTL file that ``rtl/ttc_lsu_full.f``
+builds. The run fails below 90% of lines or of branches, when one of the
+unit's files with procedural code carries no line point, and when a bin of
+Section 11.5 is not hit and is not listed as unreachable in
+``dv/coverage/coverage_lsu.mk``. ``ttc_lsu_pkg.sv`` and ``ttc_lsu_top.sv``
+hold no procedural code.
+
+``make coverage-lsu-full`` adds a build at the full size with test-lsu-stream,
+test-lsu-conflicts, test-lsu-global-patterns, test-lsu-no-slot and
+test-lsu-latency, outside CI. The full-size build takes more than twice as
+long as the small one (Section 11.8), and these runs reach no line, branch or
+bin that the small size leaves. ``make coverage-lsu`` runs the unit's share of
+``make coverage`` alone.
+
+The figures are listed in the following table.
+
+===============================  =====================  =====================  ==========  ======================
+Configuration                    Lines                  Branches               Bins        Measured by
+===============================  =====================  =====================  ==========  ======================
+Small size, 18 runs, checked     814 of 828 (98.3%)     221 of 238 (92.9%)     95 of 95    make coverage
+Full size, five tests            807 of 828 (97.5%)     208 of 238 (87.4%)     73 of 95    make coverage-lsu-full
+Both                             814 of 828 (98.3%)     221 of 238 (92.9%)     95 of 95    make coverage-lsu-full
+===============================  =====================  =====================  ==========  ======================
+
+The misses are of three kinds, and none is excluded.
+
+- Verilator 5.052 never counts a ``case`` item that holds only a ``return``
+  statement. The functions ``bytes_of``, ``replicate``, ``spread`` and
+  ``extend`` of the coalescer and the shared-memory units consist of such
+  items, which gives 13 lines and 15 branches. Every one of their arms reads
+  zero, the word arms included, which every word access takes. The byte and
+  halfword arms run in the sub-word tests, whose stored and loaded bytes of
+  each size are compared with the model.
+- The carry into the high half of a counter in ``ttc_counter_bank.sv`` needs
+  2 to the 32 increments of one counter.
+- The unwritten-lane arm of the behavioural RAM in ``ttc_ram_sp.sv``. The
+  banks are one lane wide and tie the lane write enable high, so that arm
+  runs only in the operand collector's register file.
+
+The exclusions of the unit are listed in the following table. Each is a row
+of ``dv/coverage/exclusions.tsv`` with its reason.
+
+======================  =================================  ==========================================
+File                    Line                               Reason
+======================  =================================  ==========================================
+ttc_lsu_coalesce.sv     both failure arms of served_legal  Feed the a_served_sector assertion, and
+                                                           run only when a request leaves out a lane
+                                                           of its sector or serves a lane of another
+ttc_lsu_smem_bank.sv    failure arm of one_row_per_bank    Feeds a_one_access_per_bank, and runs
+                                                           only when a pass serves two rows of one
+                                                           bank
+ttc_lsu_smem_select.sv  failure arm of leaders_legal       Feeds a_leader_onehot, and runs only when
+                                                           a bank with pending lanes has no leader
+                                                           or two
+ttc_lsu_track.sv        failure arm of table_ordered       Feeds the a_table_ordered invariant, and
+                                                           runs only when a write is outstanding
+                                                           beside another request to its sector
+======================  =================================  ==========================================
+
+11.7 Cover Points Not Reached
+-----------------------------
+
+The small-size runs of ``make coverage`` hit every one of the 95 bins, so
+no bin is listed as unreachable. The full-size runs of ``make
+coverage-lsu-full`` hit 73 of them. The 22 others are the error kinds, the
+empty instructions, the fences with later accesses, the held second fence,
+three shared byte and halfword accesses and a request held with room in
+the queues, none of which the five full-size tests aim at.
+
+11.8 Run Time
+-------------
+
+From an empty build folder, the unit's share of ``make coverage`` (``make
+coverage-lsu``) took 1 minute 59 seconds of wall time with eight jobs, while
+other work shared the machine. Its build took 97 seconds and its longest run,
+test-lsu-random with seed 1, 16 seconds. With that data up to date, ``make
+coverage-lsu-full`` took 4 minutes 17 seconds, of which 225 seconds for the
+full-size build, and its longest run is test-lsu-conflicts with 31 seconds.
+Nearly all of a build is the C++ compile of the testbench.
+
+11.9 Not Run
+------------
+
+The following were not run for the unit.
+
+- Functional coverage in the simulator. The simulator compiles the cover
+  module and passes test-lsu-small-latency and test-lsu-small-fence-traffic
+  with it, but only Verilator's coverage files are read.
+- Seeds other than 1 in the coverage runs, except seeds 2 and 3 of the
+  random test.
+- The unit testbenches ``tb_lsu_smem`` and ``tb_lsu_csr`` in Verilator, and
+  with them the macro body of the RAM wrapper and the proof size of the
+  counters. Their lines are not measured.
+- The Murphi checks named by LR-01 and LR-05, the proofs named by LR-01 and
+  LR-02, and ``make synth-lsu`` for LR-06.
+- Expression and toggle coverage, and line coverage of continuous
+  assignments.
+
+12. Not Run
 ===========
 
 The following were not run for this plan.

@@ -122,14 +122,35 @@ COV_FULL_DATA := $(COV_DATA)
 
 .PHONY: coverage coverage-report coverage-top-full
 
-# The SIMT runs are defined in coverage_simt.mk, which the Makefile includes
-# after this file and the SIMT test lists.
+# The SIMT and load-store runs are defined in coverage_simt.mk and
+# coverage_lsu.mk, which the Makefile includes after this file and the test
+# lists.
 coverage:
 	@mkdir -p $(COV_DIR)
 	@$(MAKE) --no-print-directory -j$(COV_JOBS) coverage-report
 
-# The operand collector and the SIMT unit are reported and checked apart.
-# Both must pass, and the report holds both.
+# cov_lsu_report: report file, misses file and sets. Besides the limits, the
+# load-store unit fails on a bin that was never hit, unless
+# COV_LSU_UNREACHABLE names it.
+define cov_lsu_report
+$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclusions.tsv \
+  --title "load-store unit" --expect $(COV_LSU_FILES) \
+  --limit $(COV_LSU_LIMIT) --misses $(2) $(3) > $(1); status=$$?; \
+if [ $$status = 0 ]; then \
+  test -f $(2) || status=1; \
+  awk '$$1 == "bin" { print $$2 }' $(2) \
+    | grep -vxF -e '' $(addprefix -e ,$(COV_LSU_UNREACHABLE)) > $(2).bins; \
+  if [ -s $(2).bins ]; then \
+    { echo "coverage: FAIL, bins never hit and not listed as unreachable:"; \
+      sed 's/^/  /' $(2).bins; } >> $(1); \
+    status=1; \
+  fi; \
+fi; \
+test $$status = 0
+endef
+
+# The operand collector, the SIMT unit and the load-store unit are reported
+# and checked apart. All three must pass, and the report holds all three.
 coverage-report: $(COV_UNIT_DATA) $(COV_TOP_DATA)
 	@$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclusions.tsv \
 	  --title "operand collector" \
@@ -144,7 +165,9 @@ coverage-report: $(COV_UNIT_DATA) $(COV_TOP_DATA)
 	  --set simt-small $(COV_SIMT_SMALL_DATA) \
 	  --set simt-macros $(COV_SIMT_MACRO_DATA) \
 	  >> $(COV_DIR)/report.txt; simt=$$?; \
-	cat $(COV_DIR)/report.txt; test $$collector = 0 && test $$simt = 0
+	$(call cov_lsu_report,$(COV_DIR)/report_lsu.txt,$(COV_DIR)/misses_lsu.txt,$(COV_LSU_SETS)); lsu=$$?; \
+	cat $(COV_DIR)/report_lsu.txt >> $(COV_DIR)/report.txt; \
+	cat $(COV_DIR)/report.txt; test $$collector = 0 && test $$simt = 0 && test $$lsu = 0
 
 coverage-top-full: $(COV_FULL_DATA)
 	@$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclusions.tsv \

@@ -2,3 +2,4 @@
 dv/common/ttc_apb_if.sv
 dv/lsu/ttc_lsu_model_pkg.sv
 dv/lsu/tb_lsu.sv
+dv/lsu/ttc_lsu_cover.sv
