@@ -11,8 +11,11 @@ include dv/mutants/mutants.mk
 include tools/netlist.mk
 include formal/formal.mk
 include dv/simt/simt.mk
+include dv/lsu/lsu.mk
 include dv/coverage/coverage.mk
 include dv/coverage/coverage_simt.mk
+include dv/coverage/coverage_lsu.mk
+-include protocol/protocol.mk
 
 BUILD       ?= build
 SEED        ?= 1
@@ -23,15 +26,19 @@ RTL_SMALL   := rtl/ttc_small.f
 SIMT_FULL   := rtl/ttc_simt_full.f
 SIMT_SMALL  := rtl/ttc_simt_small.f
 SIMT_PROOF  := rtl/ttc_simt_proof.f
+LSU_FULL    := rtl/ttc_lsu_full.f
+LSU_SMALL   := rtl/ttc_lsu_small.f
+LSU_PROOF   := rtl/ttc_lsu_proof.f
 VERILATOR   ?= verilator
 SLANG       ?= slang
 
-.PHONY: all ci lint format test elab synth synth-simt formal clean
-.PHONY: lint-verilator lint-slang test-units test-top lint-simt elab-simt
+.PHONY: all ci lint format test elab synth synth-simt synth-lsu formal clean
+.PHONY: lint-verilator lint-slang test-units test-top lint-simt elab-simt lint-lsu elab-lsu
 
 # Units whose own tests pass, and whose mutants CI runs
 CI_UNITS    := frontend collect arb spipe wb \
-               simt_intake simt_state simt_update simt_select simt_csr
+               simt_intake simt_state simt_update simt_select simt_csr \
+               lsu_intake lsu_smem lsu_coalesce lsu_track lsu_axi lsu_gather lsu_wb lsu_csr
 
 all: lint test elab
 
@@ -50,7 +57,7 @@ ci:
 # Lint
 # ============================================================================
 
-lint: lint-verilator lint-slang lint-simt
+lint: lint-verilator lint-slang lint-simt lint-lsu
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module ttc_top -f $(RTL_FULL)
@@ -69,6 +76,15 @@ lint-simt:
 	$(SLANG) --quiet --top ttc_simt_top -f $(SIMT_SMALL)
 	$(SLANG) --quiet --top ttc_simt_top -f $(SIMT_PROOF)
 
+# Load-store unit, both shipped sizes and the proof size
+lint-lsu:
+	$(VERILATOR) --lint-only -Wall --top-module ttc_lsu_top rtl/ttc_lsu_lint.vlt -f $(LSU_FULL)
+	$(VERILATOR) --lint-only -Wall --top-module ttc_lsu_top rtl/ttc_lsu_lint.vlt -f $(LSU_SMALL)
+	$(VERILATOR) --lint-only -Wall --top-module ttc_lsu_top rtl/ttc_lsu_lint.vlt -f $(LSU_PROOF)
+	$(SLANG) --quiet --top ttc_lsu_top -f $(LSU_FULL)
+	$(SLANG) --quiet --top ttc_lsu_top -f $(LSU_SMALL)
+	$(SLANG) --quiet --top ttc_lsu_top -f $(LSU_PROOF)
+
 # Verible keeps the column alignment of ports and connections, and the
 # declaration blocks and assertions that it would realign are fenced off.
 FORMAT_FLAGS := --indentation_spaces=2 --wrap_spaces=2 --column_limit=100 \
@@ -86,13 +102,17 @@ format:
 # Structural check
 # ============================================================================
 
-elab: elab-simt
+elab: elab-simt elab-lsu
 	$(call run_elab,$(RTL_FULL),ttc_top,)
 	$(call run_elab,$(RTL_SMALL),ttc_top,)
 
 elab-simt:
 	$(call run_elab,$(SIMT_FULL),ttc_simt_top,)
 	$(call run_elab,$(SIMT_SMALL),ttc_simt_top,)
+
+elab-lsu:
+	$(call run_elab,$(LSU_FULL),ttc_lsu_top,)
+	$(call run_elab,$(LSU_SMALL),ttc_lsu_top,)
 
 # ============================================================================
 # Tests
@@ -117,7 +137,7 @@ define sim_test
 	@grep -E '$(or $(6),$(PASS_LINE))' $(TEST_DIR)/$(1).log | tail -n 2
 endef
 
-test: test-units test-top test-simt
+test: test-units test-top test-simt test-lsu test-lsu-units
 
 UNIT_TESTS := frontend-full frontend-small collect-full collect-small \
               arb-full arb-small arb-macros wb-full wb-small csr spipe
@@ -146,6 +166,26 @@ test-wb-small:
 	$(call sim_test,wb-small,dv/wb/wb.f,tb_wb,$(SEED),+define+TTC_CFG_SMALL)
 test-csr:
 	$(call sim_test,csr,dv/csr/csr.f,tb_csr,$(SEED),)
+
+# Load-store unit: shared memory and registers alone
+LSU_UNIT_TESTS := lsu-smem-full lsu-smem-small lsu-smem-macros lsu-csr-full lsu-csr-small lsu-csr-proof
+
+.PHONY: test-lsu-units $(addprefix test-,$(LSU_UNIT_TESTS))
+
+test-lsu-units: $(addprefix test-,$(LSU_UNIT_TESTS))
+
+test-lsu-smem-full:
+	$(call sim_test,lsu-smem-full,dv/lsu/smem/smem.f,tb_lsu_smem,$(SEED),)
+test-lsu-smem-small:
+	$(call sim_test,lsu-smem-small,dv/lsu/smem/smem.f,tb_lsu_smem,$(SEED),+define+TTC_LSU_CFG_SMALL)
+test-lsu-smem-macros:
+	$(call sim_test,lsu-smem-macros,dv/lsu/smem/smem_macros.f,tb_lsu_smem,$(SEED),)
+test-lsu-csr-full:
+	$(call sim_test,lsu-csr-full,dv/lsu/csr/csr.f,tb_lsu_csr,$(SEED),+seed=$(SEED))
+test-lsu-csr-small:
+	$(call sim_test,lsu-csr-small,dv/lsu/csr/csr.f,tb_lsu_csr,$(SEED),+define+TTC_LSU_CFG_SMALL +seed=$(SEED))
+test-lsu-csr-proof:
+	$(call sim_test,lsu-csr-proof,dv/lsu/csr/csr.f,tb_lsu_csr,$(SEED),+define+TTC_LSU_CFG_PROOF +seed=$(SEED))
 
 # Target (c): the scalar pipelines against softfloatpy
 SPIPE_VECTORS := $(BUILD)/spipe/vectors.hex
@@ -228,6 +268,12 @@ synth:
 	$(run_synth) $(RTL_FULL) ttc_top $(BUILD)/synth TTC_ASAP7_MACROS > $(BUILD)/synth/synth.log 2>&1 \
 	  || { tail -n 20 $(BUILD)/synth/synth.log; exit 1; }
 	@$(synth_summary) $(BUILD)/synth
+
+synth-lsu:
+	@mkdir -p $(BUILD)/synth_lsu
+	$(run_synth_lsu) $(LSU_FULL) ttc_lsu_top $(BUILD)/synth_lsu TTC_ASAP7_MACROS > $(BUILD)/synth_lsu/synth.log 2>&1 \
+	  || { tail -n 20 $(BUILD)/synth_lsu/synth.log; exit 1; }
+	@$(synth_summary) $(BUILD)/synth_lsu
 
 synth-simt:
 	@mkdir -p $(BUILD)/synth_simt
