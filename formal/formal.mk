@@ -11,7 +11,8 @@
 
 SBY           ?= sby
 FORMAL_BUILD   = $(abspath $(or $(BUILD),build))/formal
-FORMAL_PROOFS := arb grant hazard dispatch uniform credit simt-order simt-threads
+FORMAL_PROOFS := arb grant hazard dispatch uniform credit simt-order simt-threads \
+                 lsu-order lsu-hazard lsu-smem
 
 .PHONY: formal $(addprefix formal-,$(FORMAL_PROOFS))
 
@@ -85,3 +86,26 @@ formal-simt-threads:
 .PHONY: formal-simt-faults
 formal-simt-faults:
 	formal/simt/faults.sh $(FORMAL_BUILD)
+
+# Load-store unit: one writeback per load and fence, AXI IDs, entry freeing
+formal-lsu-order:
+	$(call formal_run,lsu,lsu_order,prove cover,lsu_order)
+
+# Load-store unit: sector order on the AXI port and fence order
+formal-lsu-hazard:
+	$(call formal_run,lsu,lsu_hazard,prove,lsu_hazard)
+
+# Load-store unit: one access per bank and cycle, passes per instruction
+formal-lsu-smem:
+	$(call formal_run,lsu,lsu_smem,prove cover,lsu_smem)
+
+# Load-store unit: completion bound of loads and fences. Its induction does
+# not close yet, so it stays out of FORMAL_PROOFS and fails when run.
+.PHONY: formal-lsu-progress
+formal-lsu-progress:
+	$(call formal_run,lsu,lsu_progress,prove cover,lsu_progress)
+
+# Planted faults of the load-store unit proofs, each on its own copy of the RTL
+.PHONY: formal-lsu-faults
+formal-lsu-faults:
+	formal/lsu/faults.sh $(FORMAL_BUILD)

@@ -444,6 +444,15 @@ module ttc_lsu_coalesce
   a_m_rest_in_loop : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !m_valid_q || m_last_q || (loop_valid_q && pending_q != '0
                                && (pending_q & m_served_q) == '0));
+
+  // The loop behind a request before the last holds the same instruction,
+  // and any other load there has a slot of its own
+  a_m_same_op : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !m_valid_q || m_last_q || m_op_q == loop_op_q);
+
+  a_slots_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(m_valid_q && m_last_q && !m_op_q.store && loop_valid_q && !loop_op_q.store)
+    || m_op_q.slot != loop_op_q.slot);
 `undef TTC_INVARIANTS
 `endif
   // verilog_format: on

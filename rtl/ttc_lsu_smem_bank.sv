@@ -364,6 +364,9 @@ module ttc_lsu_smem_bank
   a_rmw_store : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !bank_valid_q || !bank_q.rmw || (bank_q.op.store && bank_q.op.size != Size32));
 
+  a_served_within_live : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !bank_valid_q || (bank_q.served & ~bank_q.op.live) == '0);
+
   // A pass behind a load pass is the next one in order
   a_read_then_bank : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(read_valid_q && bank_valid_q)

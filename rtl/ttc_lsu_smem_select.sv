@@ -262,6 +262,24 @@ module ttc_lsu_smem_select
 
   a_empty_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_q || (!first_q && pending_q == '0));
+
+  // The registered relations are those of the loop's own lanes
+  pair_mask_t op_same_bank;
+  pair_mask_t op_same_word;
+
+  always_comb begin
+    for (int unsigned i = 1; i < NumLanes; i++) begin
+      for (int unsigned j = 0; j < i; j++) begin
+        op_same_bank[pair(i, j)] = op_q.addr[i][BankLsb+:BankWidth]
+                                == op_q.addr[j][BankLsb+:BankWidth];
+        op_same_word[pair(i, j)] = op_q.addr[i][SharedAddrWidth-1:BankLsb]
+                                == op_q.addr[j][SharedAddrWidth-1:BankLsb];
+      end
+    end
+  end
+
+  a_relations : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !valid_q || (same_bank_q == op_same_bank && same_word_q == op_same_word));
 `undef TTC_INVARIANTS
 `endif
   // verilog_format: on

@@ -217,6 +217,11 @@ module ttc_lsu_wb
 `ifdef TTC_INVARIANTS
   a_last_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
     last_q != '0 && (last_q & (last_q - source_mask_t'(1))) == '0);
+
+  // A held fence completion carries nothing but its warp
+  a_fence_clear : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(wb_valid_q && wb_q.kind == WbFence)
+    || (wb_q.dst == '0 && wb_q.mask == '0 && !wb_q.error && wb_q.data == '0));
 `undef TTC_INVARIANTS
 `endif
   // verilog_format: on

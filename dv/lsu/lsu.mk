@@ -3,7 +3,8 @@
 # Top-level tests of the load-store unit
 # ============================================================================
 
-LSU_TB          := dv/lsu/lsu.f
+# The proofs' checkers run in every top-level test
+LSU_TB          := dv/lsu/lsu.f -f dv/lsu/formal_bind.f
 LSU_TESTS       := latency efficiency conflicts subword global_patterns sector_order \
                    reverse_b full_table no_slot fence_traffic empty_mask errors \
                    wb_backpressure reset_traffic first_cycle mutant model_cases
