@@ -148,16 +148,17 @@ ID     Failing case                                       Severity  Fix         
 =====  =================================================  ========  ==========================================  ==========================================
 LR-01  Warp 0 sends store S, fence F and load L1. S is    Serious   A fence orders only earlier accesses. Each  test-lsu-fence-traffic (a fenced warp
        acknowledged, but before L1 writes back the warp             warp counts its incomplete accesses in two  keeps sending later loads), make model
-       sends L2, L3 and so on. One count per warp never             counters by epoch, the fence closes the     (fence liveness under later requests,
+       sends L2, L3 and so on. One count per warp never             counters by epoch, the fence closes the     (fence progress under later requests,
        reaches zero, so F never completes although the              current epoch and completes when that       and the planted one-counter fault),
-       only access it orders finished long ago                      epoch's count is zero. One fence pending    formal-lsu-progress
-                                                                    per warp, a second one held in the intake
+       only access it orders finished long ago                      epoch's count is zero. One fence pending    formal-lsu-hazard (fence order, proved).
+                                                                    per warp, a second one held in the intake   The completion bound is not proved
 LR-02  A global load with an empty mask, or with every    Serious   An instruction with no lane left after the  test-lsu-empty-mask (empty-mask and
        lane misaligned, takes a gather slot and issues              checks takes one empty pass or coalescer    all-lanes-failed loads and stores on
        no sector, so it never completes and its slot is             cycle that touches no bank and no AXI       both spaces, then a fence),
-       never freed. A shared store with an empty mask               channel and carries its completion          formal-lsu-order (one writeback per
-       has zero passes and never lowers its warp's                                                              load), formal-lsu-smem (passes equal
-       count, so later fences hang                                                                              the conflict degree or one)
+       never freed. A shared store with an empty mask               channel and carries its completion          formal-lsu-order (at most one writeback
+       has zero passes and never lowers its warp's                                                              per load, proved), formal-lsu-smem
+       count, so later fences hang                                                                              (passes equal the conflict degree or
+                                                                                                                one, proved)
 LR-03  A shared store is in the bank stage when reset     Serious   A word written by a store in flight at a    test-lsu-reset-traffic (stores in every
        is asserted. Whether the bank holds the new word             reset is undefined until written again.     stage, then reads of those words after
        depends on the edge, so a model that applied the             The model marks it unknown and skips        rewriting some of them),
@@ -172,7 +173,8 @@ LR-04  Ten one-sector global loads complete one per       Serious   Latencies ar
 LR-05  A store writes sectors s0 and s1 and B(s1)         Minor     The count rises by one per sector write     test-lsu-reverse-b (a memory that answers
        arrives before B(s0). Lowering the warp's count              allocated and falls by one per B. The       a store's sectors in reverse order before
        on the instruction's last-issued sector's B                  instruction's own unit is removed when the  a fence), make model (data and fence
-       would release a fence early                                  coalescer finishes it                       checks, and the planted fault)
+       would release a fence early                                  coalescer finishes it                       checks, and the planted fault),
+                                                                                                                test-lsu-model-cases
 LR-06  The per-byte highest-lane store merge inside the   Minor     The loop registers the served mask. The     make synth-lsu (merge stage into the AXI
        coalescer's one-cycle loop adds about 12 levels              merge is done in the next stage, beside     queue +119.8 ps before repair),
        to its 12, about 2.6 to 3 ns                                 the hazard check                            make pnr-lsu_coalesce
