@@ -15,7 +15,7 @@ include dv/lsu/lsu.mk
 include dv/coverage/coverage.mk
 include dv/coverage/coverage_simt.mk
 include dv/coverage/coverage_lsu.mk
--include protocol/protocol.mk
+include protocol/protocol.mk
 
 BUILD       ?= build
 SEED        ?= 1
