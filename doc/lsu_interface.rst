@@ -721,3 +721,81 @@ read zero. Counters read while STATUS.IDLE is high are complete.
 The global ordering rules of Section 6.3 and the fence rule of Section 7 are
 model-checked by the two Murphi models in ``protocol/``, run by ``make model``.
 Their findings and the choices made in writing them are listed in this section.
+``protocol/README.rst`` gives the models, their properties and results, the
+planted faults and the counterexample cases in full.
+
+13.1 Models
+-----------
+
+The message model takes global loads, stores and fences as atomic steps
+through the check and allocation, the outstanding table, the five AXI
+channels, a memory, the gather slots and the epoch counts. Responses are
+delivered in any order across IDs, and a response that its receiver does not
+expect is an error. The pipeline model advances the whole global path by one
+clock edge per rule, from the coalescer loop through stage M, the AXI queues,
+the memory, the registered R and B, the gather slot and the writeback round
+robin to the epoch counts and the held fence, and adds the byte store pass of
+the shared path followed by a load of the same word. Both run at 2 warps,
+2 lanes, 2 sectors, 2 entries and 1 gather slot, with values 0 to 2. Both
+check that an ID and a slot have one owner and are freed once, that every
+load returns per byte the last store accepted before it, per-sector order,
+that a fence completes only after its earlier accesses and is ready as soon
+as they are done (LR-01), and deadlock.
+
+13.2 Choices
+------------
+
+The models reduce the plan as follows. Each sector holds one byte of global
+data, so the merge of several lanes into one sector is not modelled, and the
+shared word has two bytes. A store writes a value that its location does not
+hold, so a load that returns the previous value is always seen. The reference
+is a golden image updated when a store is accepted. The intake stage and the
+instruction queue are folded into the step that takes a request, because they
+keep order and come before every ordering decision. The message model's memory
+takes AR in order and AW with W in order, the two channels in any order. The
+pipeline model's memory answers any request it holds, at most one R or B per
+cycle, and its writeback port is always ready. Among ready fences the pipeline
+model offers the lowest warp first. The pipeline model takes requests in rounds
+of three, at most two of them loads or stores, and starts a round when the unit
+is idle. The models leave out error
+responses, misaligned and out-of-range lanes, reset, halfword sizes, bank
+conflicts, AXI and writeback backpressure and more than one gather slot, which
+the testbench and the proofs cover. The message model took 132 s and the
+pipeline model 96 s, and every planted fault (a read past an outstanding
+write, a store counted down on its last-issued sector's B, the check and the
+allocation in different stages without a compare, a fence that counts later
+requests, and five more) gave a counterexample.
+
+13.3 Findings
+-------------
+
+The models confirmed the ordering and fence rules of this datasheet at these
+sizes and found no missing rule. They fixed the following points, which the
+rules above state:
+
+- A pending fence is offered in the cycle after the count event of the last
+  earlier access of its warp, whatever later accesses of the warp are in
+  flight.
+- A second fence of a warp leaves the intake stage in the cycle after the
+  first fence is taken by the writeback unit. A fence that arrives in the
+  cycle the first one is taken is held as well.
+- A store with no live lane removes its own count in its empty cycle.
+  Counting a store down on B responses only would never complete a later fence
+  of that warp.
+- An entry stays occupied to the end of the cycle after its response
+  handshake, so a request in that cycle takes another entry and its hazard
+  check still sees the answered one.
+- The hazard check sees the request allocated in the cycle before, because the
+  check and the allocation are in one cycle and an entry is occupied from the
+  next.
+- No pass enters the banks in the write cycle of a byte or halfword store
+  pass, so a load of the same word right behind it returns the merged word.
+- A load's gather slot is marked finished with the allocation of its last
+  sector and never earlier, or the slot could complete before its last read.
+- Lowest-warp-first fence arbitration was not checked for starvation. A warp
+  that sends fences back to back could then delay another warp's ready fence
+  without bound. The unit offers ready fences in round-robin order over the
+  warps, which avoids this.
+
+Each counterexample and finding is a directed case of ``make
+test-lsu-model-cases`` and ``make test-lsu-small-model-cases``.
