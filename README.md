@@ -17,7 +17,10 @@ in SystemVerilog for one 400 MHz clock on ASAP7.
 
 The repository also holds the SIMT reconvergence unit, a companion block that
 is usable on its own (see below). Version 1.1 adds that unit. The operand
-collector is unchanged from version 1.0.
+collector is unchanged from version 1.0. A third companion block, the
+coalescing load-store unit, is in the repository and runs in CI, but it is not
+yet part of a release, because its closure is not complete (see its known
+issues).
 
 ## Block Diagram
 
@@ -99,13 +102,67 @@ The ports, operations, rules and registers are specified in
 `doc/simt_interface.rst` and the pipeline in `doc/simt_architecture.rst`. The
 C register header is `sw/ttc_simt_regs.h`.
 
+## Coalescing Load-Store Unit
+
+The coalescing load-store unit is the third companion block, with its own top
+level (`ttc_lsu_top`), package, file lists, testbench, datasheet and register
+header. It executes the memory instructions of a 32-warp compute unit. It takes
+one warp instruction per cycle, computes one address per lane, and serves it
+from a 32 KiB shared memory of 32 banks or from global memory over an AXI4
+master port. Shared accesses run as conflict-free passes over the banks, and
+global accesses are coalesced into one request per 32-byte sector. It reuses
+the FIFO, the reset synchronizer and the single-port RAM wrapper of the
+operand collector, and the APB decode and counter bank that the three blocks
+now share.
+
+```
+                   ┌──► ttc_lsu_smem (pass queue, lane relations, pass loop, ──────────────┐
+ request ──► ttc_lsu_intake   32 banks of fakeram7_256x32, crossbar)                      │
+ (warp,      (adders, checks, │                                                           ▼
+  32 lanes)   epoch counts,   ├──► ttc_lsu_coalesce ──► ttc_lsu_track ──► ttc_lsu_axi ──► AXI4 AR, AW, W
+              fences)         │    (queue, sector loop,  (32 entries = IDs,  (AR, AW/W     AXI4 R, B
+                              │     store merge)          hazard check)       queues)        │
+                              │                                   ▲                          │
+                              │                                   └── R, B ◄─────────────────┘
+                              │                                        │
+                              │                                        ▼
+                              │                               ttc_lsu_gather (16 slots) ───┤
+                              └──► fence completions ─────────────────────────────────────►├─► ttc_lsu_wb ──► writeback
+ APB4 ──► ttc_lsu_csr ──► error status, interrupt, 22 counters
+```
+
+- One request taken per cycle. Loads and stores of 8, 16 and 32 bits with
+  zero or sign extension, and fences.
+- Shared memory: exactly as many passes as the conflict degree of an
+  instruction, back to back, with broadcast reads and the highest lane winning
+  per byte. Byte and halfword stores take a read-modify-write pass of two bank
+  cycles.
+- Global memory: one sector request per cycle, 32 outstanding requests whose
+  entry numbers are the AXI IDs, a per-sector hazard check in acceptance order
+  across all warps, store merging with byte strobes, and 16 gather slots for
+  loads that complete in any order.
+- Fences by epoch: a fence waits only for the earlier accesses of its warp.
+- One writeback port shared in round-robin order by shared loads, global loads
+  and fence completions. Latencies in an otherwise idle unit: 7 cycles for a
+  one-pass shared load, 5 to the first AR or AW, 4 from a load's last R beat
+  to its writeback.
+- Every error is counted and flagged with its warp and none holds a port.
+  APB4 registers, an interrupt and 22 counters of 64 bits.
+
+The ports, operations, ordering rules, latencies, errors and registers are
+specified in `doc/lsu_interface.rst`, the pipeline in
+`doc/lsu_architecture.rst`, and the protocol models of the global ordering
+and fence rules in `protocol/README.rst`. The C register header is
+`sw/ttc_lsu_regs.h`.
+
 ## Repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, `ttc_full.f` and `ttc_small.f` file lists, and `ttc_simt_full.f`, `ttc_simt_small.f` and `ttc_simt_proof.f` for the SIMT unit |
-| `dv/` | Unit, top-level and gate-level testbenches, reference models, traces, coverage, mutants, and the SIMT unit's testbench, model and program executor in `dv/simt/` |
+| `rtl/` | RTL, `ttc_full.f` and `ttc_small.f` file lists, `ttc_simt_full.f`, `ttc_simt_small.f` and `ttc_simt_proof.f` for the SIMT unit, and `ttc_lsu_full.f`, `ttc_lsu_small.f` and `ttc_lsu_proof.f` for the load-store unit |
+| `dv/` | Unit, top-level and gate-level testbenches, reference models, traces, coverage, mutants, the SIMT unit's testbench, model and program executor in `dv/simt/`, and the load-store unit's testbench and model in `dv/lsu/` |
 | `formal/` | SymbiYosys proofs at the small configuration |
+| `protocol/` | Murphi models of the load-store unit's global ordering and fence rules |
 | `syn/` | Timing constraints, layout settings and the arbiter and register file layout harness |
 | `doc/` | Specification, architecture, design review, verification plan |
 | `sw/` | C register header |
@@ -120,15 +177,13 @@ make ci
 ```
 
 `make ci` runs `make lint` (Verilator `-Wall` and slang, every configuration
-of both blocks), `make test` (unit and top-level tests of both blocks, which
-also print the measured targets), `make elab` (structural check of both
-designs for latches, loops, undriven and multiply driven nets), the mutants of
-every unit, `make coverage` (line, branch and functional coverage in
-Verilator, see `doc/verification.rst`) and `make formal` (every proof). The
-proofs' checkers are also bound into every top-level test as concurrent
-assertions. On a machine with eight cores and little other load,
-`.ci/run` on a clean clone with an empty HOME took 20.5 minutes, of which the
-proofs took about 9.
+of the three blocks), `make test` (unit and top-level tests of the three
+blocks, which also print the measured targets), `make elab` (structural check
+of the three designs for latches, loops, undriven and multiply driven nets),
+the mutants of every unit, `make coverage` (line, branch and functional
+coverage in Verilator, see `doc/verification.rst`) and `make formal` (every
+proof that closes). The proofs' checkers are also bound into every top-level
+test as concurrent assertions.
 
 The release checks run outside CI: `make synth` and `make synth-simt` (full
 size), `make pnr` and `make pnr-simt` (the layout runs of `syn/README.rst`,
@@ -137,8 +192,12 @@ against its RTL), `make gate-sim`, `make gate-reset` and `make gate-simt` (the
 full-size synthesized netlists in simulation) and `make gate-routed` and
 `make gate-simt-routed` (the routed small top levels in simulation). The
 SIMT unit's planted path faults (`make test-simt-path-faults`) and its
-efficiency table (`make test-simt-efficiency`) also run outside CI. The
-commands of the team's own tools are kept in `tools/` (see `tools/README.rst`).
+efficiency table (`make test-simt-efficiency`) also run outside CI. For the
+load-store unit these are `make synth-lsu` and `make synth-lsu-small`,
+`make pnr-lsu`, `make equiv-lsu`, `make gate-lsu`, the planted faults of its
+proofs (`make formal-lsu-faults`) and its protocol models (`make model` and
+`make model-faults`). The commands of the team's own tools are kept in
+`tools/` (see `tools/README.rst`).
 
 ## Measured Results
 
@@ -248,6 +307,43 @@ count spinning threads as active.
 | yield_loop | round robin | 255 | 92 | 1,620 | 17.61 | 32 | 8 |
 | misnested | minimum PC | 255 | 20 | 512 | 25.60 | 0 | 0 |
 | misnested | round robin | 255 | 20 | 512 | 25.60 | 0 | 0 |
+
+### Coalescing Load-Store Unit
+
+The results below were measured on this repository with the make target named
+in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
+2,500 ps clock. All simulation runs use seed 1 unless a row names others.
+
+| Result | Figure | Target | Measured by |
+|---|---|---|---|
+| Shared path rate, 1,000-cycle windows, port always ready | 1,000 loads taken and 1,000 written back, 1,000 word stores, 500 byte stores | one pass per cycle for loads and word stores, one per two cycles for sub-word stores | `make test-lsu-stream` |
+| Global path rate, fully coalesced word accesses, memory answering in 24 cycles and always ready | 1,000 AR, 1,000 AW and 1,000 W per 1,000 cycles | one AR or AW per cycle | `make test-lsu-stream` |
+| Latencies in an otherwise idle unit | one-pass shared load 7 (6 + D for D passes), first AR or AW 5, last R beat to writeback 4, fence with nothing incomplete 3 | at most 8, at most 6, at most 4 | `make test-lsu-latency` |
+| Directed and random top-level tests against the reference model, with the proofs' checkers bound | 41 of 41 pass (18 at full size, 17 at the small size, random on seeds 1 to 3 at each size) | pass | `make test-lsu` |
+| Unit tests of the shared memory and the registers | 6 of 6 pass | pass | `make test-lsu-units` |
+| Shared passes per instruction | conflict-free 1.00, broadcast 1.00, stride of 2 words 2.00, stride of a row 32.00, random 2.80 | | `make test-lsu-efficiency` |
+| Sectors per global load | coalesced 1, 2 and 4 for 8, 16 and 32 bits, strided 32, scattered about 14.3 | | `make test-lsu-efficiency` |
+| Stall cycles | full table 180 (strided) and 80 (scattered), no free slot 68 (coalesced bytes), hazard 1,897 (one-sector ping-pong) | | `make test-lsu-efficiency` |
+| Protocol models of the global ordering and fence rules | no error found. Message model 5,774,348 states in 132 s, pipeline model 10,777,596 states in 96 s, 4 min 8 s in all | each within 5 minutes, no error | `make model` |
+| Planted faults of the protocol models | 9 of 9 give a counterexample (a read past an outstanding write, a store counted down on its last-issued sector's B, the check and the allocation in different stages, a fence that counts later requests, and five more) | every fault gives a counterexample | `make model-faults` |
+| Mutants of the load-store unit | 30 drawn, 30 killed by the top-level mutant test | every mutant killed or proved | `make mutants-ci UNITS="lsu_intake lsu_smem lsu_coalesce lsu_track lsu_axi lsu_gather lsu_wb lsu_csr"` |
+| Line coverage of the unit's RTL, small-size tests | 98.3% (820 of 834) | at least 90% | `make coverage` |
+| Branch coverage, same runs | 92.9% (221 of 238) | at least 90% | `make coverage` |
+| Functional cover points | 95 of 95 bins | unreached bins listed with reasons | `make coverage` |
+| One writeback per load and fence, none for a store, no ID reused while outstanding, every response frees its own entry, proof configuration | proved by k-induction (depth 3), covers reach a conflict replay, a hazard stall, a full table, a fence completion and an error response | proved | `make formal-lsu-order` |
+| No read past an outstanding write to its sector, no write past any access to it, a fence only after its warp's earlier accesses | proved by k-induction (depth 3) in 353 s | proved | `make formal-lsu-hazard` |
+| One access per bank per cycle, and exactly max(1, conflict degree) passes | proved by k-induction (depth 3) | proved | `make formal-lsu-smem` |
+| Completion of every request within a bound | not proved, the induction step fails (known issues) | proved | `make formal-lsu-progress` |
+| Planted faults of the proofs | 21 of 21 caught | every fault caught | `make formal-lsu-faults` |
+| Synthesis, full size, ASAP7 RVT slow corner | 295,659 cells (32 fakeram7_256x32 macros), 54,271 um2, met with 19 ps by the layout estimate. Before repair the worst path (intake stage to the coalescer's queue) has +8.3 ps, and the store merge into the AXI queue +119.8 ps | 400 MHz, no path missing 2,500 ps before repair | `make synth-lsu` |
+| Layout of the shared memory with its 32 bank macros, full size | setup +703.9 (WC) and +930.8 (BC), hold +11.6 and +11.5, 164,535 cells placed, 30,547 um2 | no negative slack | `make pnr-lsu_smem` |
+| Layout of the coalescer, full size | setup +255.5 and +1083.9, hold +23.3 and +10.4, 90,164 cells placed | no negative slack | `make pnr-lsu_coalesce` |
+| Layout of the gather slots, full size | setup +722.0 and +1212.4, hold +15.3 and +13.1, 85,546 cells placed | no negative slack | `make pnr-lsu_gather` |
+| Layout of the intake, outstanding table, AXI master, writeback and registers, full size, and of the small shared memory with 8 macros | worst setup +114.3 (intake, WC), worst hold +10.4 (coalescer, BC) over all LSU runs | no negative slack | `make pnr-lsu` |
+| Every LSU layout run | every net routed, 0 router DRC violations, every port with a minimum and a maximum delay | | `make pnr-lsu` |
+| Equivalence of the 9 routed netlists against the RTL | 9 of 9 proved | every netlist proved | `make equiv-lsu` |
+| Gate-level random test, small synthesized netlist | pass, 29,956 cycles and 1,979 writebacks | pass | `make gate-lsu` |
+| Reset from unknown values, small synthesized netlist | every control output known after reset (1,456 checks) | every control output known | `make gate-lsu` |
 
 ## Known Issues
 
@@ -385,3 +481,41 @@ count spinning threads as active.
 - The proofs' checkers compare a warp's state RAM rows with their reference
   one warp per cycle in turn in simulation. The properties themselves are
   checked at every pass.
+
+### Coalescing Load-Store Unit
+
+- The block is not released. The completion-bound proof does not close: its
+  induction step fails after one attempt with age counters, no second attempt
+  was made, and no bounded run replaces it. The datasheet therefore states no
+  completion bound, and that every load gets its writeback at all is checked
+  in simulation only (the proofs show at most one).
+- The formal-lsu-hazard proof takes about 6 minutes, over the 5 minutes aimed
+  at for each proof.
+- The small whole block (53,259 cells) is past the 40,000 cells of one layout
+  run, so it is never laid out whole, and `make gate-lsu-routed` fails for
+  want of its routed netlist. Paths between units are timed only by the
+  synthesis estimate, which at the small size shows -20.8 ps before repair
+  from the intake stage to the coalescer's queue.
+- The equivalence proofs of the two shared-memory runs leave the read data
+  free in a state where the RAM wrapper's one-bit row select holds 1. The RTL
+  never loads a 1 there, which was read, not proved.
+- The RTL of every global-path unit was started after both protocol models had
+  run but before the pipeline model had been cut down to finish within five
+  minutes.
+- Coverage runs at the small size only. The full-size coverage run (`make
+  coverage-lsu-full`) takes over 4 minutes and adds nothing, so it is outside
+  CI. Lines of `case` items that hold only a `return` are never counted by
+  Verilator and stay among the misses, as does the carry into a counter's
+  high half.
+- The shared-memory and register unit testbenches were written by the
+  engineers who designed those units, from the rules, not from their RTL.
+  The top-level tests and their model were written from the datasheet only.
+- The testbench cannot see at the ports when a shared store's pass is
+  performed, when a gather slot is freed, or the epoch counts. It accepts for
+  ERR_STATUS.WARP the warp of any error since the last clear. Stray R and B
+  responses are sent only while no global request is in the unit, as the
+  datasheet allows. Rows 21 to 23 of the datasheet's table of requests that
+  meet (an error or a clear in the same cycle) are not tested.
+- The round-robin order of the fence completions is not tested, and protocol
+  model case 6's bank-entry cycle and case 8's request-ready cycle are not
+  checked cycle by cycle, because the ports do not show them.
