@@ -111,8 +111,10 @@ Module                  Job
                         kinds, counter indices, register map
 ``ttc_lsu_intake``      Intake stage, address adders, checks, routing, epoch counts,
                         pending fences and fence completions
-``ttc_lsu_smem``        Shared pass queue, lane relations, pass loop, banks, crossbars,
-                        read-modify-write, result register
+``ttc_lsu_smem``        Shared pass queue, result queue and the two parts below
+``ttc_lsu_smem_select`` Lane relations of the queue head and the pass loop
+``ttc_lsu_smem_bank``   Bank cycle, read-modify-write, crossbar, extraction, collection
+                        of multi-pass loads
 ``ttc_lsu_coalesce``    Global instruction queue, gather slot allocation, sector loop,
                         store merge
 ``ttc_lsu_track``       Outstanding entries, hazard check, allocation, response lookup
@@ -124,6 +126,8 @@ Module                  Job
 ``ttc_fifo``            Generic flop FIFO
 ``ttc_ram_sp``          Generic single-port RAM wrapper, one per bank
 ``ttc_rst_sync``        Generic reset release synchronizer
+``ttc_apb_decode``      APB4 decode shared by the registers of the three blocks
+``ttc_counter_bank``    Counters with latched high halves, shared with the SIMT unit
 ======================  ==================================================================
 
 3. Shared Memory Path
@@ -382,4 +386,5 @@ no store has written returns an unknown value. ``ttc_pkg`` is part of the unit's
 file list because ``ttc_ram_sp`` imports it.
 
 ``ttc_lsu_csr`` has the same structure as the SIMT unit's register block, with
-a register map and counters.
+its own register map and counters. The APB decode (``ttc_apb_decode``) and the
+counter bank (``ttc_counter_bank``) are shared with the other blocks.
