@@ -104,31 +104,31 @@ r+4    Port        ``ttc_lsu_wb``            ``wb_valid_o`` high
 
 The units are listed in the following table.
 
-======================  ==================================================================
-Module                  Job
-======================  ==================================================================
-``ttc_lsu_pkg``         Configuration struct, encodings, port and internal structs, error
-                        kinds, counter indices, register map
-``ttc_lsu_intake``      Intake stage, address adders, checks, routing, epoch counts,
-                        pending fences and fence completions
-``ttc_lsu_smem``        Shared pass queue, result queue and the two parts below
-``ttc_lsu_smem_select`` Lane relations of the queue head and the pass loop
-``ttc_lsu_smem_bank``   Bank cycle, read-modify-write, crossbar, extraction, collection
-                        of multi-pass loads
-``ttc_lsu_coalesce``    Global instruction queue, gather slot allocation, sector loop,
-                        store merge
-``ttc_lsu_track``       Outstanding entries, hazard check, allocation, response lookup
-``ttc_lsu_axi``         AR and AW queues, R and B registers
-``ttc_lsu_gather``      Gather slots, read data extraction, load completion
-``ttc_lsu_wb``          Round-robin writeback of shared results, global loads and fences
-``ttc_lsu_csr``         APB4 registers, error status, interrupt, counters
-``ttc_lsu_top``         Reset synchronizer and wiring
-``ttc_fifo``            Generic flop FIFO
-``ttc_ram_sp``          Generic single-port RAM wrapper, one per bank
-``ttc_rst_sync``        Generic reset release synchronizer
-``ttc_apb_decode``      APB4 decode shared by the registers of the three blocks
-``ttc_counter_bank``    Counters with latched high halves, shared with the SIMT unit
-======================  ==================================================================
+==========================  ==================================================================
+Module                      Job
+==========================  ==================================================================
+``ttc_lsu_pkg``             Configuration struct, encodings, port and internal structs, error
+                            kinds, counter indices, register map
+``ttc_lsu_intake``          Intake stage, address adders, checks, routing, epoch counts,
+                            pending fences and fence completions
+``ttc_lsu_smem``            Shared pass queue, result queue and the two parts below
+``ttc_lsu_smem_select``     Lane relations of the queue head and the pass loop
+``ttc_lsu_smem_bank``       Bank cycle, read-modify-write, crossbar, extraction, collection
+                            of multi-pass loads
+``ttc_lsu_coalesce``        Global instruction queue, gather slot allocation, sector loop,
+                            store merge
+``ttc_lsu_track``           Outstanding entries, hazard check, allocation, response lookup
+``ttc_lsu_axi``             AR and AW queues, R and B registers
+``ttc_lsu_gather``          Gather slots, read data extraction, load completion
+``ttc_lsu_wb``              Round-robin writeback of shared results, global loads and fences
+``ttc_lsu_csr``             APB4 registers, error status, interrupt, counters
+``ttc_lsu_top``             Reset synchronizer and wiring
+``ttc_fifo``                Generic flop FIFO
+``ttc_ram_sp``              Generic single-port RAM wrapper, one per bank
+``ttc_rst_sync``            Generic reset release synchronizer
+``ttc_apb_decode``          APB4 decode shared by the registers of the three blocks
+``ttc_counter_bank``        Counters with latched high halves, shared with the SIMT unit
+==========================  ==================================================================
 
 3. Shared Memory Path
 =====================
