@@ -336,7 +336,7 @@ an exclusion that no longer matches exactly one source line.
 
 Verilator places line points on procedural code only. Continuous assignments
 and the functions of ``ttc_pkg`` and ``ttc_fp_pkg`` carry no point, so the
-figures cover the 1,503 lines of procedural code of the RTL and say nothing of
+figures cover the 1,502 lines of procedural code of the RTL and say nothing of
 the rest. Verilator 5.052 also never counts an ``if`` arm that holds only a
 ``return`` statement. The two such arms of ``align_limit`` in
 ``ttc_spipe_fp.sv`` ran, since their ``else`` arms count fewer calls than the
@@ -347,9 +347,9 @@ The figures are listed in the following table.
 ===============================  ========================  ====================  ======================
 Configuration                    Lines                     Branches              Measured by
 ===============================  ========================  ====================  ======================
-Unit tests, full size            1,491 of 1,491 (100.0%)   575 of 577 (99.7%)    make coverage
-Top-level tests, small size      1,487 of 1,498 (99.3%)    567 of 576 (98.4%)    make coverage
-Both, the checked figure         1,503 of 1,503 (100.0%)   577 of 579 (99.7%)    make coverage
+Unit tests, full size            1,490 of 1,490 (100.0%)   565 of 567 (99.6%)    make coverage
+Top-level tests, small size      1,486 of 1,497 (99.3%)    557 of 566 (98.4%)    make coverage
+Both, the checked figure         1,502 of 1,502 (100.0%)   567 of 569 (99.6%)    make coverage
 Corner-case and rate, full size  1,497 of 1,498 (99.9%)    572 of 576 (99.3%)    make coverage-top-full
 ===============================  ========================  ====================  ======================
 
@@ -750,10 +750,10 @@ The figures are listed in the following table.
 ===============================  =====================  =====================  ==========  =============
 Configuration                    Lines                  Branches               Bins        Measured by
 ===============================  =====================  =====================  ==========  =============
-Full size, tests and programs    559 of 560 (99.8%)     179 of 180 (99.4%)     111 of 123  make coverage
-Small size, tests and programs   556 of 560 (99.3%)     177 of 180 (98.3%)     109 of 123  make coverage
-Full size with macros            543 of 557 (97.5%)     170 of 176 (96.6%)     97 of 123   make coverage
-All three, the checked figure    562 of 563 (99.8%)     179 of 180 (99.4%)     111 of 123  make coverage
+Full size, tests and programs    561 of 562 (99.8%)     169 of 170 (99.4%)     111 of 123  make coverage
+Small size, tests and programs   558 of 562 (99.3%)     167 of 170 (98.2%)     109 of 123  make coverage
+Full size with macros            547 of 559 (97.9%)     162 of 166 (97.6%)     97 of 123   make coverage
+All three, the checked figure    564 of 565 (99.8%)     169 of 170 (99.4%)     111 of 123  make coverage
 ===============================  =====================  =====================  ==========  =============
 
 The one line and branch missed is the carry into the high half of a counter
@@ -1115,7 +1115,7 @@ request queue of the channel.
 ``make coverage`` builds ``tb_lsu`` in Verilator at the small size and runs
 every top-level test of the small size except test-lsu-mutant, which repeats
 the directed tests with fewer rounds, and test-lsu-random with seeds 1 to 3.
-That is 18 runs, each checked for its pass line as in the simulator's tests.
+That is 19 runs, each checked for its pass line as in the simulator's tests.
 The unit is reported and checked apart from the operand collector and the
 SIMT unit. Its figure counts every RTL file that ``rtl/ttc_lsu_full.f``
 builds. The run fails below 90% of lines or of branches, when one of the
@@ -1136,10 +1136,14 @@ The figures are listed in the following table.
 ===============================  =====================  =====================  ==========  ======================
 Configuration                    Lines                  Branches               Bins        Measured by
 ===============================  =====================  =====================  ==========  ======================
-Small size, 18 runs, checked     814 of 828 (98.3%)     221 of 238 (92.9%)     95 of 95    make coverage
+Small size, 19 runs, checked     821 of 835 (98.3%)     221 of 238 (92.9%)     95 of 95    make coverage
 Full size, five tests            807 of 828 (97.5%)     208 of 238 (87.4%)     73 of 95    make coverage-lsu-full
 Both                             814 of 828 (98.3%)     221 of 238 (92.9%)     95 of 95    make coverage-lsu-full
 ===============================  =====================  =====================  ==========  ======================
+
+The two full-size rows were measured before the protocol model cases were
+added as a test and before the proofs' invariants added seven lines to the
+RTL, and were not run again.
 
 The misses are of three kinds, and none is excluded.
 

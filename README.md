@@ -217,8 +217,8 @@ clock.
 | (c) Scalar pipelines against softfloatpy, 100,000 operand sets per subnormal mode | 100,000 of 100,000 in IEEE and in flush mode | bit for bit | `make test-spipe` |
 | Peak issue rate, stream of the interface specification (Section 11), 1,024-cycle window | 1,024 of 1,024 cycles with a vector and a scalar issue | one of each in every cycle | `make test-top-peak-rate` |
 | Scalar slot, scalar part of that stream in every warp, overflow forbidden and allowed | 1,024 of 1,024 cycles in each mode | one in every cycle | `make test-top-scalar-rate` |
-| Line coverage of the RTL, full-size unit tests and small-size top-level tests | 100.0% (1,503 of 1,503) | at least 90% | `make coverage` |
-| Branch coverage, same runs | 99.7% (577 of 579) | at least 90% | `make coverage` |
+| Line coverage of the RTL, full-size unit tests and small-size top-level tests | 100.0% (1,502 of 1,502) | at least 90% | `make coverage` |
+| Branch coverage, same runs | 99.6% (567 of 569) | at least 90% | `make coverage` |
 | Functional cover points | 383 of 407 bins, 465 of 469 with the full-size corner-case run | unreached bins listed with reasons | `make coverage`, `make coverage-top-full` |
 | Bank arbiter, small configuration | single grant, read bound 48 and write bound 44, proved by induction | proved | `make formal-arb` |
 | Grant contract of the arbiter, small configuration | proved by induction | proved | `make formal-grant` |
@@ -261,8 +261,8 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
 | Program tests with path checks, both policies, full and small size | 72 of 72 runs pass | pass | `make test-simt-programs` |
 | Planted path faults, programs run without the model | 7 faults, each caught, and each of the 11 check forms fails on at least one | each form fails on at least one fault | `make test-simt-path-faults` |
 | Mutants of the SIMT unit | 30 drawn, 29 killed by their test, 1 proved equivalent | every mutant killed or proved | `make mutants-ci UNITS="simt_intake simt_state simt_update simt_select simt_csr"` |
-| Line coverage of the SIMT unit's RTL, its tests at full and small size and with the macros | 99.8% (562 of 563) | at least 90% | `make coverage` |
-| Branch coverage, same runs | 99.4% (179 of 180) | at least 90% | `make coverage` |
+| Line coverage of the SIMT unit's RTL, its tests at full and small size and with the macros | 99.8% (564 of 565) | at least 90% | `make coverage` |
+| Branch coverage, same runs | 99.4% (169 of 170) | at least 90% | `make coverage` |
 | Functional cover points | 111 of 123 bins, the other 12 unreachable (`doc/verification.rst`, Section 10) | unreached bins listed with reasons | `make coverage` |
 | Every accepted request gets one response in order, a discarded one none, proof configuration | proved by k-induction (depth 2) | proved | `make formal-simt-order` |
 | Group, barrier release, forward progress (N x L passes) and fault rules, and agreement of every response and written row with a reference pass, proof configuration | proved by k-induction (depth 7). Covers reach a WARPSYNC release, a divergence, a convergence release, an early release by rotation, a full queue and a fault within 26 steps | proved | `make formal-simt-threads` |
@@ -327,7 +327,7 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
 | Protocol models of the global ordering and fence rules | no error found. Message model 5,774,348 states in 132 s, pipeline model 10,777,596 states in 96 s, 4 min 8 s in all | each within 5 minutes, no error | `make model` |
 | Planted faults of the protocol models | 9 of 9 give a counterexample (a read past an outstanding write, a store counted down on its last-issued sector's B, the check and the allocation in different stages, a fence that counts later requests, and five more) | every fault gives a counterexample | `make model-faults` |
 | Mutants of the load-store unit | 30 drawn, 30 killed by the top-level mutant test | every mutant killed or proved | `make mutants-ci UNITS="lsu_intake lsu_smem lsu_coalesce lsu_track lsu_axi lsu_gather lsu_wb lsu_csr"` |
-| Line coverage of the unit's RTL, small-size tests | 98.3% (820 of 834) | at least 90% | `make coverage` |
+| Line coverage of the unit's RTL, small-size tests | 98.3% (821 of 835) | at least 90% | `make coverage` |
 | Branch coverage, same runs | 92.9% (221 of 238) | at least 90% | `make coverage` |
 | Functional cover points | 95 of 95 bins | unreached bins listed with reasons | `make coverage` |
 | One writeback per load and fence, none for a store, no ID reused while outstanding, every response frees its own entry, proof configuration | proved by k-induction (depth 3), covers reach a conflict replay, a hazard stall, a full table, a fence completion and an error response | proved | `make formal-lsu-order` |
