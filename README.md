@@ -183,7 +183,9 @@ of the three designs for latches, loops, undriven and multiply driven nets),
 the mutants of every unit, `make coverage` (line, branch and functional
 coverage in Verilator, see `doc/verification.rst`) and `make formal` (every
 proof that closes). The proofs' checkers are also bound into every top-level
-test as concurrent assertions.
+test as concurrent assertions. On a machine with eight cores and little other
+load, `.ci/run` on a clean clone with an empty HOME took 21.2 minutes, of
+which the proofs took about 8.
 
 The release checks run outside CI: `make synth` and `make synth-simt` (full
 size), `make pnr` and `make pnr-simt` (the layout runs of `syn/README.rst`,
