@@ -429,6 +429,16 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
   allocation order) are two age matrices with different interfaces, and
   `ttc_vcu` and `ttc_scu` repeat their read-request logic.
 
+### Shared Register Parts
+
+- The register blocks of the operand collector and the SIMT unit now use the
+  APB decode and counter bank that the three blocks share. Their synthesis,
+  layout, equivalence and gate-level figures above were measured before that
+  change and were not run again. The new and old register blocks of both were
+  proved equal by eqy in a build folder, and that proof is not part of the
+  repository's targets. Their unit and top-level tests and coverage were run
+  again and pass.
+
 ### SIMT Reconvergence Unit
 
 - The full unit (62,354 cells) is past the 40,000 cells of one layout run, so
