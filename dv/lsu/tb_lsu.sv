@@ -852,40 +852,36 @@ module tb_lsu;
     end
   endfunction
 
+  // A new AR or AW offer: its fields, its ID and the sector it must carry
+  function automatic void check_offer(string channel, string kind, lsu_addr_t address,
+                                      logic [7:0] len, logic [2:0] size, logic [1:0] burst,
+                                      axi_id_t id, lsu_sector expected);
+    check_address_fields(channel, address, len, size, burst);
+    check_id_free(channel, id);
+    if (expected == null) begin
+      fail($sformatf("%s of %h with no %s expected", channel, address, kind));
+    end else begin
+      if (address !== expected.address) begin
+        fail($sformatf("%s of %h, expected %h for %s", channel, address, expected.address,
+                       instr_text(expected.owner)));
+      end
+      expected.seen_valid  = 1;
+      expected.valid_cycle = cycle;
+      check_order(expected);
+      note_hazard(expected);
+    end
+  endfunction
+
   function automatic void monitor_address_valid();
     if (arvalid && !ar_started) begin
       ar_started = 1;
-      check_address_fields("AR", araddr, arlen, arsize, arburst);
-      check_id_free("AR", arid);
-      if (exp_ar.size() == 0) begin
-        fail($sformatf("AR of %h with no read expected", araddr));
-      end else begin
-        lsu_sector s = exp_ar[0];
-        if (araddr !== s.address) begin
-          fail($sformatf("AR of %h, expected %h for %s", araddr, s.address, instr_text(s.owner)));
-        end
-        s.seen_valid  = 1;
-        s.valid_cycle = cycle;
-        check_order(s);
-        note_hazard(s);
-      end
+      check_offer("AR", "read", araddr, arlen, arsize, arburst, arid,
+                  exp_ar.size() != 0 ? exp_ar[0] : null);
     end
     if (awvalid && !aw_started) begin
       aw_started = 1;
-      check_address_fields("AW", awaddr, awlen, awsize, awburst);
-      check_id_free("AW", awid);
-      if (exp_aw.size() == 0) begin
-        fail($sformatf("AW of %h with no write expected", awaddr));
-      end else begin
-        lsu_sector s = exp_aw[0];
-        if (awaddr !== s.address) begin
-          fail($sformatf("AW of %h, expected %h for %s", awaddr, s.address, instr_text(s.owner)));
-        end
-        s.seen_valid  = 1;
-        s.valid_cycle = cycle;
-        check_order(s);
-        note_hazard(s);
-      end
+      check_offer("AW", "write", awaddr, awlen, awsize, awburst, awid,
+                  exp_aw.size() != 0 ? exp_aw[0] : null);
     end
   endfunction
 
