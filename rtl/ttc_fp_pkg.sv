@@ -109,4 +109,25 @@ package ttc_fp_pkg;
     return (subnormal && ftz) ? {bits[DataWidth-1], (DataWidth - 1)'(0)} : bits;
   endfunction
 
+  // ==========================================================================
+  // Extended format of the traversal unit's tests
+  // ==========================================================================
+
+  // A 24-bit significand with a wide two's-complement exponent, so that no
+  // operation of the box or triangle test overflows or underflows for finite
+  // binary32 inputs. Value (-1)^sign x 1.fraction x 2^exponent. A zero,
+  // infinity or NaN has its flag set and exponent and fraction zero.
+  // verilog_format: off
+  localparam int unsigned ExtExpWidth = 12;
+  // verilog_format: on
+
+  typedef struct packed {
+    logic                          nan;
+    logic                          infinity;
+    logic                          zero;
+    logic                          sign;
+    logic signed [ExtExpWidth-1:0] exponent;
+    logic [FracBits-1:0]           fraction;
+  } fp_ext_t;
+
 endpackage
