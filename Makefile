@@ -16,6 +16,8 @@ include dv/coverage/coverage.mk
 include dv/coverage/coverage_simt.mk
 include dv/coverage/coverage_lsu.mk
 include protocol/protocol.mk
+-include dv/rt/rt.mk
+-include dv/rt/arith/arith.mk
 
 BUILD       ?= build
 SEED        ?= 1
@@ -29,11 +31,14 @@ SIMT_PROOF  := rtl/ttc_simt_proof.f
 LSU_FULL    := rtl/ttc_lsu_full.f
 LSU_SMALL   := rtl/ttc_lsu_small.f
 LSU_PROOF   := rtl/ttc_lsu_proof.f
+RT_FULL     := rtl/ttc_rt_full.f
+RT_SMALL    := rtl/ttc_rt_small.f
+RT_PROOF    := rtl/ttc_rt_proof.f
 VERILATOR   ?= verilator
 SLANG       ?= slang
 
 .PHONY: all ci lint format test elab synth synth-simt synth-lsu formal clean
-.PHONY: lint-verilator lint-slang test-units test-top lint-simt elab-simt lint-lsu elab-lsu
+.PHONY: lint-verilator lint-slang test-units test-top lint-simt elab-simt lint-lsu elab-lsu lint-rt elab-rt
 
 # Units whose own tests pass, and whose mutants CI runs
 CI_UNITS    := frontend collect arb spipe wb \
@@ -85,6 +90,15 @@ lint-lsu:
 	$(SLANG) --quiet --top ttc_lsu_top -f $(LSU_SMALL)
 	$(SLANG) --quiet --top ttc_lsu_top -f $(LSU_PROOF)
 
+# Traversal unit, both shipped sizes and the proof size
+lint-rt:
+	$(VERILATOR) --lint-only -Wall --top-module ttc_rt_top -f $(RT_FULL)
+	$(VERILATOR) --lint-only -Wall --top-module ttc_rt_top -f $(RT_SMALL)
+	$(VERILATOR) --lint-only -Wall --top-module ttc_rt_top -f $(RT_PROOF)
+	$(SLANG) --quiet --top ttc_rt_top -f $(RT_FULL)
+	$(SLANG) --quiet --top ttc_rt_top -f $(RT_SMALL)
+	$(SLANG) --quiet --top ttc_rt_top -f $(RT_PROOF)
+
 # Verible keeps the column alignment of ports and connections, and the
 # declaration blocks and assertions that it would realign are fenced off.
 FORMAT_FLAGS := --indentation_spaces=2 --wrap_spaces=2 --column_limit=100 \
@@ -113,6 +127,10 @@ elab-simt:
 elab-lsu:
 	$(call run_elab,$(LSU_FULL),ttc_lsu_top,)
 	$(call run_elab,$(LSU_SMALL),ttc_lsu_top,)
+
+elab-rt:
+	$(call run_elab,$(RT_FULL),ttc_rt_top,)
+	$(call run_elab,$(RT_SMALL),ttc_rt_top,)
 
 # ============================================================================
 # Tests
