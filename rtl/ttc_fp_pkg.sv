@@ -5,13 +5,12 @@
 
 package ttc_fp_pkg;
 
-  import ttc_pkg::*;
-
   // ==========================================================================
   // Format
   // ==========================================================================
 
   // verilog_format: off
+  localparam int unsigned FpWidth = 32;
   localparam int unsigned ExpBits = 8;
   localparam int unsigned FracBits = 23;
   localparam int unsigned SigWidth = FracBits + 1;
@@ -20,6 +19,14 @@ package ttc_fp_pkg;
 
   localparam logic [ExpBits-1:0] ExpMax = '1;
   // verilog_format: on
+
+  typedef logic [FpWidth-1:0] fp_word_t;
+
+  // Same encoding as the rounding mode of an instruction
+  typedef enum logic {
+    FP_RNE = 1'b0,
+    FP_RTZ = 1'b1
+  } fp_rm_e;
 
   // ==========================================================================
   // Sum field
@@ -55,12 +62,12 @@ package ttc_fp_pkg;
   // ==========================================================================
 
   // verilog_format: off
-  localparam word_t DefaultNan = 32'h7fc0_0000;
-  localparam word_t PosInf = 32'h7f80_0000;
-  localparam word_t MaxFinite = 32'h7f7f_ffff;
-  localparam word_t IntMax = 32'h7fff_ffff;
-  localparam word_t IntMin = 32'h8000_0000;
-  localparam word_t UintMax = 32'hffff_ffff;
+  localparam fp_word_t DefaultNan = 32'h7fc0_0000;
+  localparam fp_word_t PosInf = 32'h7f80_0000;
+  localparam fp_word_t MaxFinite = 32'h7f7f_ffff;
+  localparam fp_word_t IntMax = 32'h7fff_ffff;
+  localparam fp_word_t IntMin = 32'h8000_0000;
+  localparam fp_word_t UintMax = 32'hffff_ffff;
   // verilog_format: on
 
   // Smallest biased exponents that no longer fit the integer formats
@@ -84,7 +91,7 @@ package ttc_fp_pkg;
 
   // Subnormals read as zero of the same sign when ftz is set. The exponent of
   // a zero or subnormal is 1, which keeps the significand weight uniform.
-  function automatic fp_operand_t fp_unpack(word_t bits, logic ftz);
+  function automatic fp_operand_t fp_unpack(fp_word_t bits, logic ftz);
     fp_operand_t        operand;
     logic               exp_zero;
     logic               frac_zero;
@@ -93,7 +100,7 @@ package ttc_fp_pkg;
     exp_zero  = exponent == '0;
     frac_zero = bits[FracBits-1:0] == '0;
 
-    operand.sign        = bits[DataWidth-1];
+    operand.sign        = bits[FpWidth-1];
     operand.exponent    = exp_zero ? ExpBits'(1) : exponent;
     operand.significand = {!exp_zero, (exp_zero && ftz) ? FracBits'(0) : bits[FracBits-1:0]};
     operand.zero        = exp_zero && (frac_zero || ftz);
@@ -103,10 +110,10 @@ package ttc_fp_pkg;
   endfunction
 
   // Value as seen after the flush
-  function automatic word_t fp_flushed(word_t bits, logic ftz);
+  function automatic fp_word_t fp_flushed(fp_word_t bits, logic ftz);
     logic subnormal;
     subnormal = bits[FracBits+:ExpBits] == '0;
-    return (subnormal && ftz) ? {bits[DataWidth-1], (DataWidth - 1)'(0)} : bits;
+    return (subnormal && ftz) ? {bits[FpWidth-1], (FpWidth - 1)'(0)} : bits;
   endfunction
 
   // ==========================================================================

@@ -4,7 +4,6 @@
 // ============================================================================
 
 module ttc_fp_round
-  import ttc_pkg::*;
   import ttc_fp_pkg::*;
 (
   // Clock, reset and qualifier of the assertions only
@@ -18,9 +17,9 @@ module ttc_fp_round
   input  logic                  sticky_i,
   input  logic                  sign_i,
   input  logic                  zero_i,
-  input  ttc_rm_e               rm_i,
+  input  fp_rm_e                rm_i,
   input  logic                  ftz_i,
-  output word_t                 value_o
+  output fp_word_t              value_o
 );
 
   // verilog_format: off
@@ -60,7 +59,7 @@ module ttc_fp_round
   assign significand = normal[FieldWidth-1-:SigWidth];
   assign guard       = normal[GuardBit];
   assign sticky      = sticky_i || |normal[GuardBit-1:0];
-  assign increment   = rm_i == RM_RNE && guard && (sticky || significand[0]);
+  assign increment   = rm_i == FP_RNE && guard && (sticky || significand[0]);
 
   // A significand without its leading one packs as a subnormal, and a carry
   // out of the fraction moves into the exponent.
@@ -76,12 +75,12 @@ module ttc_fp_round
   // ==========================================================================
 
   always_comb begin
-    value_o = {sign_i, packed_value[DataWidth-2:0]};
+    value_o = {sign_i, packed_value[FpWidth-2:0]};
     if (overflow) begin
-      value_o = {sign_i, (rm_i == RM_RTZ) ? MaxFinite[DataWidth-2:0] : PosInf[DataWidth-2:0]};
+      value_o = {sign_i, (rm_i == FP_RTZ) ? MaxFinite[FpWidth-2:0] : PosInf[FpWidth-2:0]};
     end
     if (underflow && ftz_i) begin
-      value_o = {sign_i, (DataWidth - 1)'(0)};
+      value_o = {sign_i, (FpWidth - 1)'(0)};
     end
     if (zero_i) begin
       value_o = '0;

@@ -532,7 +532,7 @@ module ttc_spipe_fp
     .sticky_i    (stage3_q.sticky),
     .sign_i      (stage3_q.sign),
     .zero_i      (stage3_q.zero),
-    .rm_i        (control3_q.rm),
+    .rm_i        (fp_rm_e'(control3_q.rm)),
     .ftz_i       (control3_q.ftz),
     .value_o     (rounded)
   );
