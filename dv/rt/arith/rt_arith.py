@@ -10,7 +10,8 @@ Finite nonzero values are Fractions. Zeros, infinities and the NaN are the
 Python floats 0.0, -0.0, inf, -inf and nan, so that a signed zero keeps its
 sign. Every operation forms its exact result and rounds it once to 24
 significant bits, nearest even, with an unbounded exponent that is asserted
-to fit the 12-bit field of the extended format. Rays, boxes and vertices are
+to fit the 12-bit field of the extended format. A zero sum is +0, and a
+product keeps the sign rule of binary32. Rays, boxes and vertices are
 given as binary32 bit patterns.
 """
 
@@ -338,7 +339,7 @@ def _round_sum(a, b):
         return rnd(a)
     if b_number:
         return rnd(b)
-    return signed_zero(sign_bit(a) & sign_bit(b))
+    return POS_ZERO
 
 
 def add(a, b):
