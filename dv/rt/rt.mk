@@ -1,0 +1,111 @@
+# ============================================================================
+# rt.mk
+# Top-level tests of the traversal unit
+# ============================================================================
+
+RT_TB        := dv/rt/rt.f
+RT_CASE_DIR   = $(BUILD)/rt/cases
+RT_SMALL_DEF := +define+TTC_RT_CFG_SMALL
+RT_SEEDS     := 1 2 3
+
+# Cases of both sizes, each run as it is with random latency, interleaving,
+# AR and response backpressure
+RT_CASES     := closed_mesh open_random thin_triangles axis_rays tmin_tmax degenerate \
+                root_kinds stack_limit step_limit step_limit_zero repeated_tags
+
+# Cases of the directed tests and the targets
+RT_CASE_RESET := random_seed1
+RT_CASE_FIRST := root_kinds
+RT_CASE_FULL  := random_seed2
+RT_CASE_TIMED := random_seed1
+RT_CASE_RATE  := random_seed3
+
+RT_DIRECTED  := errors rr01 rr03_back_to_back rr03_far_apart long_leaf \
+                reset_traffic first_cycle resp_backpressure_full \
+                latency_ar latency_node latency_tri setup_rate
+
+RT_TARGETS   := $(addprefix test-rt-,$(subst _,-,$(RT_CASES) $(RT_DIRECTED))) \
+                $(addprefix test-rt-small-,$(subst _,-,$(RT_CASES) $(RT_DIRECTED))) \
+                $(addprefix test-rt-random-seed,$(RT_SEEDS)) \
+                $(addprefix test-rt-small-random-seed,$(RT_SEEDS)) \
+                test-rt-stream
+
+.PHONY: test-rt $(RT_TARGETS)
+
+test-rt: $(RT_TARGETS)
+
+# rt_pair: name, arguments at the full size, arguments at the small size
+define rt_pair
+test-rt-$(subst _,-,$(1)): rt-cases
+	$$(call sim_test,rt-$(1),$(RT_TB),tb_rt,$$(SEED),+seed=$$(SEED) $(2))
+test-rt-small-$(subst _,-,$(1)): rt-cases
+	$$(call sim_test,rt-small-$(1),$(RT_TB),tb_rt,$$(SEED),$(RT_SMALL_DEF) +seed=$$(SEED) $(3))
+endef
+
+# ============================================================================
+# Cases
+# ============================================================================
+
+$(foreach c,$(RT_CASES),$(eval $(call rt_pair,$(c),\
+  +test=case +cases=$(RT_CASE_DIR)/$(c),+test=case +cases=$(RT_CASE_DIR)/$(c))))
+
+# Every error kind, with beats of unknown IDs among the traffic
+$(eval $(call rt_pair,errors,\
+  +test=case +inject=3 +cases=$(RT_CASE_DIR)/errors,\
+  +test=case +inject=3 +cases=$(RT_CASE_DIR)/errors))
+
+# Second beats of several IDs in consecutive cycles
+$(eval $(call rt_pair,rr01,\
+  +test=case +mem=rr01 +cases=$(RT_CASE_DIR)/rr01,\
+  +test=case +mem=rr01 +cases=$(RT_CASE_DIR)/rr01))
+
+# An error beat before and after a hitting triangle of one burst
+$(eval $(call rt_pair,rr03_back_to_back,\
+  +test=case +mem=b2b +cases=$(RT_CASE_DIR)/rr03_full,\
+  +test=case +mem=b2b +cases=$(RT_CASE_DIR)/rr03_small))
+$(eval $(call rt_pair,rr03_far_apart,\
+  +test=case +mem=far +cases=$(RT_CASE_DIR)/rr03_full,\
+  +test=case +mem=far +cases=$(RT_CASE_DIR)/rr03_small))
+
+# A hit in the middle of the longest leaf, then the next ray in that slot
+$(eval $(call rt_pair,long_leaf,\
+  +test=case +cases=$(RT_CASE_DIR)/long_leaf_full,\
+  +test=case +cases=$(RT_CASE_DIR)/long_leaf_small))
+
+# ============================================================================
+# Random, reset and backpressure tests
+# ============================================================================
+
+define rt_random_rule
+test-rt-random-seed$(1): rt-cases
+	$$(call sim_test,rt-random-seed$(1),$(RT_TB),tb_rt,$(1),+test=random +seed=$(1) +cases=$(RT_CASE_DIR)/random_seed$(1))
+test-rt-small-random-seed$(1): rt-cases
+	$$(call sim_test,rt-small-random-seed$(1),$(RT_TB),tb_rt,$(1),$(RT_SMALL_DEF) +test=random +seed=$(1) +cases=$(RT_CASE_DIR)/random_seed$(1))
+endef
+$(foreach s,$(RT_SEEDS),$(eval $(call rt_random_rule,$(s))))
+
+$(eval $(call rt_pair,reset_traffic,\
+  +test=reset_traffic +cases=$(RT_CASE_DIR)/$(RT_CASE_RESET),\
+  +test=reset_traffic +cases=$(RT_CASE_DIR)/$(RT_CASE_RESET)))
+$(eval $(call rt_pair,first_cycle,\
+  +test=first_cycle +cases=$(RT_CASE_DIR)/$(RT_CASE_FIRST),\
+  +test=first_cycle +cases=$(RT_CASE_DIR)/$(RT_CASE_FIRST)))
+$(eval $(call rt_pair,resp_backpressure_full,\
+  +test=resp_full +cases=$(RT_CASE_DIR)/$(RT_CASE_FULL),\
+  +test=resp_full +cases=$(RT_CASE_DIR)/$(RT_CASE_FULL)))
+
+# ============================================================================
+# Targets
+# ============================================================================
+
+$(foreach t,latency_ar latency_node latency_tri,$(eval $(call rt_pair,$(t),\
+  +test=$(t) +cases=$(RT_CASE_DIR)/$(RT_CASE_TIMED),\
+  +test=$(t) +cases=$(RT_CASE_DIR)/$(RT_CASE_TIMED))))
+$(eval $(call rt_pair,setup_rate,\
+  +test=setup_rate +cases=$(RT_CASE_DIR)/$(RT_CASE_RATE),\
+  +test=setup_rate +cases=$(RT_CASE_DIR)/$(RT_CASE_RATE)))
+
+# The small size has too few slots to keep a 64-cycle memory busy, so the
+# stream target runs at the full size only
+test-rt-stream: rt-cases
+	$(call sim_test,rt-stream,$(RT_TB),tb_rt,$(SEED),+seed=$(SEED) +test=stream +cases=$(RT_CASE_DIR)/stream)
