@@ -1,0 +1,663 @@
+// ============================================================================
+// ttc_rt_trav.sv
+// Traversal steps, ray stacks and ray ends
+// ============================================================================
+
+module ttc_rt_trav
+  import ttc_rt_pkg::*;
+#(
+  parameter ttc_rt_cfg_t Cfg = ttc_rt_pkg::RtCfg
+) (
+  input  logic           clk_i,
+  // The assertions sample the reset for disable iff
+  /* verilator lint_off SYNCASYNCNET */
+  input  logic           rst_ni,
+  /* verilator lint_on SYNCASYNCNET */
+
+  // Rays started by the intake with their root fetch
+  input  logic           start_valid_i,
+  input  rt_start_t      start_i,
+
+  // Test pipeline results
+  input  logic           box_result_valid_i,
+  input  rt_box_result_t box_result_i,
+  input  logic           tri_result_valid_i,
+  input  rt_tri_result_t tri_result_i,
+
+  // Next fetch into the AR queue
+  output logic           next_valid_o,
+  output rt_fetch_t      next_o,
+
+  // Ray ends, to the response queue and the fetch unit
+  output logic           end_valid_o,
+  output rt_end_t        end_o,
+
+  // Configuration
+  input  rt_step_t       step_limit_i,
+
+  // Events
+  output logic           event_box_tested_o,
+  output logic           event_box_hit_o,
+  output logic           event_tri_tested_o,
+  output logic           event_tri_hit_o,
+  output logic [1:0]     event_dropped_o
+);
+
+  // verilog_format: off
+  localparam int unsigned StackRecords   = Cfg.StackRecords;
+  localparam int unsigned LevelWidth     = $clog2(StackRecords);
+  localparam int unsigned RamDepth       = NumSlots * StackRecords;
+  localparam int unsigned RamAddrWidth   = $clog2(RamDepth);
+  localparam int unsigned FoundWidth     = $clog2(NodeChildren + 1);
+  localparam int unsigned PlaceWidth     = $clog2(RecordRefs);
+  localparam int unsigned LineWidth      = AddrBits - LeafAddrLsb;
+  localparam int unsigned PageLineWidth  = $clog2(PageBytes) - LeafAddrLsb;
+  localparam int unsigned PageLines      = PageBytes / TriangleBytes;
+
+  typedef logic [LevelWidth-1:0]    level_t;
+  typedef logic [RamAddrWidth-1:0]  ram_addr_t;
+  typedef logic [FoundWidth-1:0]    found_count_t;
+  typedef logic [PlaceWidth-1:0]    place_t;
+  typedef logic [LineWidth-1:0]     line_t;
+  typedef rt_ref_t [RecordRefs-1:0] record_t;
+  // verilog_format: on
+
+  // Where each ray is: no ray or ended, waiting for its burst's results,
+  // waiting for the step pick, or in the step pipeline
+  typedef enum logic [1:0] {
+    RayIdle  = 2'd0,
+    RayFetch = 2'd1,
+    RayReady = 2'd2,
+    RayStep  = 2'd3
+  } ray_state_e;
+
+  // What the step of a ready ray does
+  typedef enum logic [1:0] {
+    CauseNode   = 2'd0,
+    CauseLeaf   = 2'd1,
+    CauseHit    = 2'd2,
+    CauseMemory = 2'd3
+  } cause_e;
+
+  // Second step stage: fetch a reference, fetch the first one of the record
+  // read from the stack RAM, or end the ray
+  typedef enum logic [1:0] {
+    ActEnd      = 2'd0,
+    ActFetch    = 2'd1,
+    ActFetchRam = 2'd2
+  } action_e;
+
+  localparam record_t EmptyRecord = '0;
+
+  // ==========================================================================
+  // Reference helpers
+  // ==========================================================================
+
+  // Only the kind bits are read, so the reference is cut at the call
+  function automatic logic ref_empty(logic [RefCountLsb-1:0] kind);
+    return kind == RefEmpty;
+  endfunction
+
+  function automatic logic record_used(record_t record);
+    logic used;
+    used = 1'b0;
+    for (int unsigned p = 0; p < RecordRefs; p++) begin
+      used = used || !ref_empty(record[p][RefCountLsb-1:0]);
+    end
+    return used;
+  endfunction
+
+  // First place that holds a reference
+  function automatic place_t first_place(record_t record);
+    place_t place;
+    place = '0;
+    for (int p = RecordRefs - 1; p >= 0; p--) begin
+      if (!ref_empty(record[p][RefCountLsb-1:0])) begin
+        place = place_t'(p);
+      end
+    end
+    return place;
+  endfunction
+
+  function automatic logic ref_broken(rt_ref_t reference);
+    rt_ref_kind_e        kind;
+    rt_leaf_count_t      count;
+    logic [PageLineWidth:0] page_end;
+    logic                broken;
+    kind     = rt_ref_kind_e'(reference[RefKindLsb+:2]);
+    count    = reference[RefCountLsb+:LeafCountWidth];
+    page_end = {1'b0, reference[LeafAddrLsb+:PageLineWidth]} + (PageLineWidth + 1)'(count);
+    unique case (kind)
+      RefNode: broken = reference[NodeAddrLsb-1:RefCountLsb] != '0;
+      RefLeaf: begin
+        broken = (count == '0) || (int'(count) > Cfg.MaxLeafTriangles)
+              || (int'(page_end) > PageLines);
+      end
+      default: broken = 1'b1;
+    endcase
+    if (AddrBits < RefWidth) begin
+      broken = broken || ((reference >> AddrBits) != '0);
+    end
+    return broken;
+  endfunction
+
+  // Bits above the address width only matter to ref_broken
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic rt_fetch_t fetch_of(slot_t slot, rt_ref_t reference);
+    rt_fetch_t fetch;
+    fetch.slot = slot;
+    fetch.leaf = reference[RefKindLsb+:2] == RefLeaf;
+    if (fetch.leaf) begin
+      fetch.addr  = rt_addr_t'({reference[AddrBits-1:LeafAddrLsb], LeafAddrLsb'(0)});
+      fetch.count = reference[RefCountLsb+:LeafCountWidth];
+    end else begin
+      fetch.addr  = rt_addr_t'({reference[AddrBits-1:NodeAddrLsb], NodeAddrLsb'(0)});
+      fetch.count = '0;
+    end
+    return fetch;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // ==========================================================================
+  // Ray state
+  // ==========================================================================
+
+  ray_state_e                      state_q       [NumSlots];
+  cause_e                          cause_q       [NumSlots];
+  rt_index_t                       hit_index_q   [NumSlots];
+  line_t                           line_q        [NumSlots];
+  rt_step_t                        steps_q       [NumSlots];
+  found_count_t                    found_count_q [NumSlots];
+  rt_ref_t      [NodeChildren-1:0] found_q       [NumSlots];
+  record_t                         top_q         [NumSlots];
+  rt_depth_t                       depth_q       [NumSlots];
+
+  slot_mask_t start_hit;
+  slot_mask_t box_hit_slot;
+  slot_mask_t tri_hit_slot;
+  slot_mask_t pick_hit;
+  slot_mask_t stage1_hit;
+  slot_mask_t stage2_hit;
+  slot_mask_t ready;
+
+  logic       pick_valid;
+  slot_t      pick_slot;
+  logic       stage1_valid_q;
+  slot_t      stage1_slot_q;
+  logic       stage2_valid_q;
+  slot_t      stage2_slot_q;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      start_hit[s]    = start_valid_i && (start_i.slot == slot_t'(s));
+      box_hit_slot[s] = box_result_valid_i && (box_result_i.slot == slot_t'(s));
+      tri_hit_slot[s] = tri_result_valid_i && (tri_result_i.slot == slot_t'(s));
+      pick_hit[s]     = pick_valid && (pick_slot == slot_t'(s));
+      stage1_hit[s]   = stage1_valid_q && (stage1_slot_q == slot_t'(s));
+      stage2_hit[s]   = stage2_valid_q && (stage2_slot_q == slot_t'(s));
+      ready[s]        = state_q[s] == RayReady;
+    end
+  end
+
+  // ==========================================================================
+  // Results
+  // ==========================================================================
+
+  // A result counts only while its ray waits for its burst. Anything of an
+  // ended ray, or of a ray that already has its step pending, is dropped.
+  logic   box_live;
+  logic   box_keep;
+  logic   box_done;
+  logic   tri_live;
+  logic   tri_hit;
+  logic   tri_done;
+  cause_e box_cause;
+  cause_e tri_cause;
+
+  assign box_live = box_result_valid_i && (state_q[box_result_i.slot] == RayFetch);
+  assign tri_live = tri_result_valid_i && (state_q[tri_result_i.slot] == RayFetch);
+
+  assign box_keep  = box_live && !box_result_i.error && box_result_i.hit
+                  && !ref_empty(box_result_i.child[RefCountLsb-1:0]);
+  assign box_done  = box_live && (box_result_i.error || box_result_i.last);
+  assign box_cause = box_result_i.error ? CauseMemory : CauseNode;
+
+  assign tri_hit   = tri_live && !tri_result_i.error && tri_result_i.second && tri_result_i.hit;
+  assign tri_done  = tri_live && (tri_result_i.error || tri_hit || tri_result_i.last);
+  assign tri_cause = tri_result_i.error ? CauseMemory : (tri_hit ? CauseHit : CauseLeaf);
+
+  assign event_box_tested_o = box_live && !box_result_i.error;
+  assign event_box_hit_o    = box_keep;
+  assign event_tri_tested_o = tri_live && !tri_result_i.error && tri_result_i.second;
+  assign event_tri_hit_o    = tri_hit;
+  assign event_dropped_o    = 2'(box_result_valid_i && !box_live)
+                            + 2'(tri_result_valid_i && !tri_live);
+
+  // ==========================================================================
+  // Step pick
+  // ==========================================================================
+
+  // Ready rays are picked in round-robin order, starting above the last pick
+  slot_mask_t above_q;
+  slot_mask_t ready_above;
+  slot_mask_t pick_onehot;
+
+  assign ready_above = ready & above_q;
+  assign pick_onehot = (ready_above != '0) ? (ready_above & (~ready_above + slot_mask_t'(1)))
+                                           : (ready & (~ready + slot_mask_t'(1)));
+  assign pick_valid  = ready != '0;
+
+  always_comb begin
+    pick_slot = '0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (pick_onehot[s]) begin
+        pick_slot = pick_slot | slot_t'(s);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      above_q        <= '1;
+      stage1_valid_q <= 1'b0;
+      stage1_slot_q  <= '0;
+    end else begin
+      if (pick_valid) begin
+        above_q <= ~((pick_onehot - slot_mask_t'(1)) | pick_onehot);
+      end
+      stage1_valid_q <= pick_valid;
+      if (pick_valid) begin
+        stage1_slot_q <= pick_slot;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Step, first stage
+  // ==========================================================================
+
+  // The node's hit children and the top record decide the next reference.
+  // The stack RAM is written on a push over a used top record and read on a
+  // pop below an empty one, never both.
+  cause_e                          s1_cause;
+  found_count_t                    s1_found_count;
+  rt_ref_t      [NodeChildren-1:0] s1_found;
+  record_t                         s1_top;
+  rt_depth_t                       s1_depth;
+  logic                            s1_top_used;
+  rt_depth_t                       s1_held;
+  record_t                         s1_rest;
+  place_t                          s1_place;
+  line_t                           s1_triangle_line;
+
+  action_e                         s1_action;
+  rt_end_t                         s1_end;
+  rt_ref_t                         s1_ref;
+  record_t                         s1_top_next;
+  rt_depth_t                       s1_depth_next;
+  logic                            s1_ram_ce;
+  logic                            s1_ram_we;
+  level_t                          s1_ram_level;
+
+  assign s1_cause       = cause_q[stage1_slot_q];
+  assign s1_found_count = found_count_q[stage1_slot_q];
+  assign s1_found       = found_q[stage1_slot_q];
+  assign s1_top         = top_q[stage1_slot_q];
+  assign s1_depth       = depth_q[stage1_slot_q];
+  assign s1_top_used    = record_used(s1_top);
+  assign s1_held        = s1_depth + rt_depth_t'(s1_top_used);
+  assign s1_place       = first_place(s1_top);
+
+  assign s1_triangle_line = line_q[stage1_slot_q] + line_t'(hit_index_q[stage1_slot_q]);
+
+  // Children after the first, packed from place 0 and empty beyond the count
+  always_comb begin
+    for (int unsigned p = 0; p < RecordRefs; p++) begin
+      s1_rest[p] = (FoundWidth'(p + 1) < s1_found_count) ? s1_found[p+1] : '0;
+    end
+  end
+
+  always_comb begin
+    s1_action       = ActEnd;
+    s1_end.slot     = stage1_slot_q;
+    s1_end.occluded = 1'b0;
+    s1_end.error    = ErrNone;
+    s1_end.triangle = '0;
+    s1_ref          = s1_found[0];
+    s1_top_next     = s1_top;
+    s1_depth_next   = s1_depth;
+    s1_ram_ce       = 1'b0;
+    s1_ram_we       = 1'b0;
+    s1_ram_level    = level_t'(s1_depth);
+
+    unique case (s1_cause)
+      CauseHit: begin
+        s1_end.occluded = 1'b1;
+        s1_end.triangle = rt_addr_t'({s1_triangle_line, LeafAddrLsb'(0)});
+      end
+      CauseMemory: begin
+        s1_end.error = ErrMemory;
+      end
+      default: begin
+        if ((s1_cause == CauseNode) && (s1_found_count != '0)) begin
+          // Descend into the first hit child and push the others
+          if (s1_found_count == FoundWidth'(1)) begin
+            s1_action = ActFetch;
+          end else if (int'(s1_held) >= StackRecords) begin
+            s1_end.error = ErrStack;
+          end else begin
+            s1_action   = ActFetch;
+            s1_top_next = s1_rest;
+            if (s1_top_used) begin
+              s1_ram_ce     = 1'b1;
+              s1_ram_we     = 1'b1;
+              s1_depth_next = s1_depth + rt_depth_t'(1);
+            end
+          end
+        end else if (s1_top_used) begin
+          // Pop from the top record
+          s1_action             = ActFetch;
+          s1_ref                = s1_top[s1_place];
+          s1_top_next[s1_place] = '0;
+        end else if (s1_depth != '0) begin
+          // Pop the record below, whose first reference stage 2 takes
+          s1_action     = ActFetchRam;
+          s1_ram_ce     = 1'b1;
+          s1_ram_level  = level_t'(s1_depth - rt_depth_t'(1));
+          s1_depth_next = s1_depth - rt_depth_t'(1);
+        end
+      end
+    endcase
+  end
+
+  // The step count never changes between the stages, so it is compared here
+  logic s1_step_over;
+
+  assign s1_step_over = steps_q[stage1_slot_q] >= step_limit_i;
+
+  // ==========================================================================
+  // Stack RAM
+  // ==========================================================================
+
+  // One row per slot and level; the top record of each ray is in flops, so
+  // a slot uses at most StackRecords - 1 rows
+  ram_addr_t ram_addr;
+  record_t   ram_rdata;
+
+  assign ram_addr = {stage1_slot_q, s1_ram_level};
+
+  ttc_ram_sp #(
+    .Depth     (RamDepth),
+    .Lanes     (RecordRefs),
+    .WordWidth (RefWidth)
+  ) u_stack_ram (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .ce_i      (stage1_valid_q && s1_ram_ce),
+    .we_i      (s1_ram_we),
+    .addr_i    (ram_addr),
+    .lane_we_i ('1),
+    .wdata_i   (s1_top),
+    .rdata_o   (ram_rdata)
+  );
+
+  // ==========================================================================
+  // Step, second stage
+  // ==========================================================================
+
+  action_e s2_action_q;
+  rt_end_t s2_end_q;
+  rt_ref_t s2_ref_q;
+  logic    s2_step_over_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stage2_valid_q <= 1'b0;
+      stage2_slot_q  <= '0;
+      s2_action_q    <= ActEnd;
+    end else begin
+      stage2_valid_q <= stage1_valid_q;
+      if (stage1_valid_q) begin
+        stage2_slot_q <= stage1_slot_q;
+        s2_action_q   <= s1_action;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (stage1_valid_q) begin
+      s2_end_q       <= s1_end;
+      s2_ref_q       <= s1_ref;
+      s2_step_over_q <= s1_step_over;
+    end
+  end
+
+  // A record popped from the RAM becomes the top record without its first
+  // reference
+  place_t  s2_place;
+  rt_ref_t s2_ref;
+  record_t s2_top_next;
+  logic    s2_fetch;
+  logic    s2_broken;
+
+  assign s2_place = first_place(ram_rdata);
+
+  always_comb begin
+    s2_top_next           = ram_rdata;
+    s2_top_next[s2_place] = '0;
+  end
+
+  assign s2_ref    = (s2_action_q == ActFetchRam) ? ram_rdata[s2_place] : s2_ref_q;
+  assign s2_broken = ref_broken(s2_ref);
+  assign s2_fetch  = stage2_valid_q && (s2_action_q != ActEnd) && !s2_broken && !s2_step_over_q;
+
+  assign next_valid_o = s2_fetch;
+  assign next_o       = fetch_of(stage2_slot_q, s2_ref);
+
+  always_comb begin
+    end_valid_o = stage2_valid_q && !s2_fetch;
+    end_o       = s2_end_q;
+    end_o.slot  = stage2_slot_q;
+    if (s2_action_q != ActEnd) begin
+      end_o.error = s2_broken ? ErrReference : ErrStepLimit;
+    end
+  end
+
+  // ==========================================================================
+  // Ray state updates
+  // ==========================================================================
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        state_q[s]       <= RayIdle;
+        found_count_q[s] <= '0;
+        depth_q[s]       <= '0;
+      end
+    end else begin
+      for (int unsigned s = 0; s < NumSlots; s++) begin
+        unique case (state_q[s])
+          RayIdle: begin
+            if (start_hit[s]) begin
+              state_q[s] <= RayFetch;
+            end
+          end
+          RayFetch: begin
+            if ((box_hit_slot[s] && box_done) || (tri_hit_slot[s] && tri_done)) begin
+              state_q[s] <= RayReady;
+            end
+          end
+          RayReady: begin
+            if (pick_hit[s]) begin
+              state_q[s] <= RayStep;
+            end
+          end
+          default: begin
+            if (stage2_hit[s]) begin
+              state_q[s] <= s2_fetch ? RayFetch : RayIdle;
+            end
+          end
+        endcase
+
+        if (start_hit[s] || (stage2_hit[s] && s2_fetch)) begin
+          found_count_q[s] <= '0;
+        end else if (box_hit_slot[s] && box_keep) begin
+          found_count_q[s] <= found_count_q[s] + FoundWidth'(1);
+        end
+
+        if (start_hit[s]) begin
+          depth_q[s] <= '0;
+        end else if (stage1_hit[s]) begin
+          depth_q[s] <= s1_depth_next;
+        end
+      end
+    end
+  end
+
+  // Data written before it is read: a start sets the step count, the fetch
+  // line and an empty top record
+  always_ff @(posedge clk_i) begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (start_hit[s]) begin
+        steps_q[s] <= rt_step_t'(1);
+        line_q[s]  <= start_i.root.addr[AddrBits-1:LeafAddrLsb];
+      end else if (stage2_hit[s] && s2_fetch) begin
+        steps_q[s] <= steps_q[s] + rt_step_t'(1);
+        line_q[s]  <= next_o.addr[AddrBits-1:LeafAddrLsb];
+      end
+
+      if (box_hit_slot[s] && box_done) begin
+        cause_q[s] <= box_cause;
+      end else if (tri_hit_slot[s] && tri_done) begin
+        cause_q[s] <= tri_cause;
+      end
+      if (tri_hit_slot[s] && tri_hit) begin
+        hit_index_q[s] <= tri_result_i.index;
+      end
+
+      if (box_hit_slot[s] && box_keep) begin
+        found_q[s][found_count_q[s][ChildWidth-1:0]] <= box_result_i.child;
+      end
+
+      if (start_hit[s]) begin
+        top_q[s] <= EmptyRecord;
+      end else if (stage1_hit[s]) begin
+        top_q[s] <= s1_top_next;
+      end else if (stage2_hit[s] && (s2_action_q == ActFetchRam)) begin
+        top_q[s] <= s2_top_next;
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  initial begin
+    assert (Cfg == RtCfg)
+    else $fatal(1, "ttc_rt_trav: Cfg must be the package configuration");
+    assert (StackRecords >= 2 && (StackRecords & (StackRecords - 1)) == 0)
+    else $fatal(1, "ttc_rt_trav: StackRecords must be a power of two");
+    assert (NumSlots >= 2 && (NumSlots & (NumSlots - 1)) == 0)
+    else $fatal(1, "ttc_rt_trav: NumSlots must be a power of two");
+  end
+
+  a_start_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_valid_i |-> state_q[start_i.slot] == RayIdle);
+
+  a_results_apart : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    box_result_valid_i && tri_result_valid_i |-> box_result_i.slot != tri_result_i.slot);
+
+  a_node_last_child : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    box_live && box_result_i.last && !box_result_i.error
+      |-> box_result_i.index == rt_index_t'(NodeChildren - 1));
+
+  a_found_room : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    box_keep |-> found_count_q[box_result_i.slot] < FoundWidth'(NodeChildren));
+
+  a_triangle_in_leaf : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tri_live |-> int'(tri_result_i.index) < Cfg.MaxLeafTriangles);
+
+  a_one_output : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !(next_valid_o && end_valid_o));
+
+  a_next_leaves_step : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    next_valid_o |-> state_q[next_o.slot] == RayStep && !ref_broken(s2_ref));
+
+  a_end_leaves_step : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    end_valid_o |-> state_q[end_o.slot] == RayStep);
+
+  a_end_then_idle : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    end_valid_o |=> state_q[$past(end_o.slot)] == RayIdle);
+
+  a_step_bounded : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    next_valid_o |-> steps_q[next_o.slot] < step_limit_i);
+
+  a_popped_record_used : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage2_valid_q && (s2_action_q == ActFetchRam) |-> record_used(ram_rdata));
+
+  a_fetch_not_empty : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage2_valid_q && (s2_action_q != ActEnd) |-> !ref_empty(s2_ref[RefCountLsb-1:0]));
+
+  a_end_kind : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    end_valid_o |-> (end_o.occluded || end_o.triangle == '0)
+      && !(end_o.occluded && end_o.error != ErrNone));
+
+`ifndef FORMAL
+  a_known_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown({start_valid_i, box_result_valid_i, tri_result_valid_i,
+                 next_valid_o, end_valid_o})
+    && (!start_valid_i || !$isunknown(start_i))
+    && (!box_result_valid_i || !$isunknown(box_result_i))
+    && (!tri_result_valid_i || !$isunknown(tri_result_i))
+    && (!next_valid_o || !$isunknown(next_o))
+    && (!end_valid_o || !$isunknown(end_o)));
+`endif
+`endif
+  // verilog_format: on
+
+  // ==========================================================================
+  // Invariants
+  // ==========================================================================
+
+  // Simulation and the proofs both read these, so each is one clocked
+  // expression.
+  // verilog_format: off
+`ifndef SYNTHESIS
+`define TTC_INVARIANTS
+`endif
+`ifdef FORMAL
+`define TTC_INVARIANTS
+`endif
+`ifdef TTC_INVARIANTS
+  // A ray in the step pipeline is in exactly one of its two stages
+  slot_mask_t in_step;
+
+  always_comb begin
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      in_step[s] = state_q[s] == RayStep;
+    end
+  end
+
+  a_step_one_place : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_step == (stage1_hit | stage2_hit) && (stage1_hit & stage2_hit) == '0);
+
+  for (genvar s = 0; s < NumSlots; s++) begin : g_slot_rules
+    // The RAM rows and a used top record never exceed the records
+    a_stack_within : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(depth_q[s]) + int'(record_used(top_q[s])) <= StackRecords
+      && int'(depth_q[s]) < StackRecords);
+
+    a_found_within : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      int'(found_count_q[s]) <= NodeChildren);
+
+    a_steps_within : assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q[s] == RayIdle || steps_q[s] != '0);
+  end
+`undef TTC_INVARIANTS
+`endif
+  // verilog_format: on
+
+endmodule
