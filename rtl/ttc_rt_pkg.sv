@@ -297,4 +297,18 @@ package ttc_rt_pkg;
     rt_addr_t triangle;
   } rt_end_t;
 
+  // ==========================================================================
+  // Triangle pipeline latency
+  // ==========================================================================
+
+  // The core runs translate, shear and edge stages, then the longer of the T
+  // chain and the det and bounds chain, and a compare. The pipeline adds the
+  // ray data read.
+  localparam int unsigned TriCoreLatency =
+      ExtAddLatency + ((Dot2Latency > ExtMulLatency) ? Dot2Latency : ExtMulLatency) + Dot2Latency
+      + ((2 * Dot2Latency > 2 * ExtAddLatency + ExtMulLatency) ? 2 * Dot2Latency
+                                                               : 2 * ExtAddLatency + ExtMulLatency)
+      + 1;
+  localparam int unsigned TriLatency = TriCoreLatency + 1;
+
 endpackage
