@@ -1,0 +1,894 @@
+// ============================================================================
+// ttc_rt_tri_core.sv
+// Watertight ray and triangle test, split by beat
+// ============================================================================
+
+module ttc_rt_tri_core
+  import ttc_fp_pkg::*;
+  import ttc_rt_pkg::*;
+#(
+  parameter ttc_rt_cfg_t Cfg = ttc_rt_pkg::RtCfg
+) (
+  input  logic          clk_i,
+  input  logic          rst_ni,
+
+  // Beat, with the ray data of its slot
+  input  logic          valid_i,
+  input  logic          second_i,
+  input  slot_t         slot_i,
+  input  rt_tri_ray_t   ray_i,
+  input  rt_beat_data_t data_i,
+
+  // Outcome, set only for a second beat
+  output logic          valid_o,
+  output logic          hit_o
+);
+
+  // ==========================================================================
+  // Schedule
+  // ==========================================================================
+
+  // Positions are cycles after valid_i. Both beat kinds share the translate,
+  // shear and edge stages. The tail only carries second beats.
+  // verilog_format: off
+  localparam int unsigned AddLatency   = ExtAddLatency;
+  localparam int unsigned MulLatency   = ExtMulLatency;
+  localparam int unsigned DotLatency   = Dot2Latency;
+  localparam int unsigned ShearLatency = (DotLatency > MulLatency) ? DotLatency : MulLatency;
+  localparam int unsigned PosShear     = AddLatency;
+  localparam int unsigned PosEdge      = PosShear + ShearLatency;
+  localparam int unsigned PosTail      = PosEdge + DotLatency;
+  localparam int unsigned PosDet       = PosTail + 2 * AddLatency;
+  localparam int unsigned PosDistance  = PosTail + 2 * DotLatency;
+  localparam int unsigned PosBound     = PosDet + MulLatency;
+  localparam int unsigned PosCompare   = (PosDistance > PosBound) ? PosDistance : PosBound;
+  localparam int unsigned Latency      = PosCompare + 1;
+
+  localparam int unsigned WidthWait    = (DotLatency > AddLatency) ? DotLatency : AddLatency;
+  localparam int unsigned DistanceWait = PosCompare - PosDistance;
+  localparam int unsigned BoundWait    = PosCompare - PosBound;
+  localparam int unsigned ShearWait    = ShearLatency - DotLatency;
+  localparam int unsigned ScaleWait    = ShearLatency - MulLatency;
+
+  localparam int unsigned NumTranslate = 8;
+  localparam int unsigned NumShear     = 4;
+  localparam int unsigned NumScale     = 2;
+  localparam int unsigned NumEdge      = 2;
+  localparam int unsigned ExpLsb       = FracBits;
+  // verilog_format: on
+
+  // No flag, zero exponent and zero fraction encode 1.0
+  localparam fp_ext_t ExtOne = '0;
+
+  typedef logic [Latency:0] position_mask_t;
+
+  typedef struct packed {
+    rt_axis_e kx;
+    rt_axis_e ky;
+    rt_axis_e kz;
+    fp_ext_t  sx;
+    fp_ext_t  sy;
+    fp_ext_t  sz;
+  } shear_ray_t;
+
+  typedef struct packed {
+    rt_word_t tmin;
+    rt_word_t tmax;
+  } interval_t;
+
+  // Rows of the per-slot buffers
+  typedef struct packed {
+    fp_ext_t x;
+    fp_ext_t y;
+  } translate_row_t;
+
+  typedef struct packed {
+    fp_ext_t ax;
+    fp_ext_t ay;
+    fp_ext_t bx;
+    fp_ext_t by;
+  } shear_row_t;
+
+  typedef struct packed {
+    logic    nonfinite;
+    fp_ext_t w;
+    fp_ext_t az;
+    fp_ext_t bz;
+  } edge_row_t;
+
+  typedef struct packed {
+    logic nonfinite;
+    logic mixed;
+  } tail_flags_t;
+
+  typedef struct packed {
+    logic zero;
+    logic negative;
+  } det_flags_t;
+
+  typedef struct packed {
+    fp_ext_t lower;
+    fp_ext_t upper;
+  } bounds_t;
+
+  // ==========================================================================
+  // Beat positions
+  // ==========================================================================
+
+  position_mask_t valid_q;
+  position_mask_t second_q;
+  position_mask_t first_q;
+  position_mask_t tail_q;
+  slot_t          slot_q      [PosTail+1];
+  logic           nonfinite_q [PosTail+1];
+
+  assign valid_q[0]  = valid_i;
+  assign second_q[0] = second_i;
+  assign first_q     = valid_q & ~second_q;
+  assign tail_q      = valid_q & second_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q[Latency:1]  <= '0;
+      second_q[Latency:1] <= '0;
+    end else begin
+      valid_q[Latency:1]  <= valid_q[Latency-1:0];
+      second_q[Latency:1] <= second_q[Latency-1:0];
+    end
+  end
+
+  // Slot and non-finite flag up to the last buffer
+  always_comb begin
+    nonfinite_q[0] = 1'b0;
+    for (int unsigned w = 0; w < WordsPerBeat; w++) begin
+      if (!second_i || w == 0) begin
+        nonfinite_q[0] |= data_i[w*WordWidth+ExpLsb+:ExpBits] == ExpMax;
+      end
+    end
+  end
+
+  assign slot_q[0] = slot_i;
+
+  for (genvar p = 0; p < PosTail; p++) begin : g_beat
+    always_ff @(posedge clk_i) begin
+      if (valid_q[p]) begin
+        slot_q[p+1]      <= slot_q[p];
+        nonfinite_q[p+1] <= nonfinite_q[p];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Ray fields
+  // ==========================================================================
+
+  shear_ray_t shear_ray_q [PosShear+1];
+  interval_t  interval_q  [PosDet+1];
+
+  always_comb begin
+    shear_ray_q[0].kx = ray_i.kx;
+    shear_ray_q[0].ky = ray_i.ky;
+    shear_ray_q[0].kz = ray_i.kz;
+    shear_ray_q[0].sx = ray_i.sx;
+    shear_ray_q[0].sy = ray_i.sy;
+    shear_ray_q[0].sz = ray_i.sz;
+  end
+
+  assign interval_q[0] = '{tmin: ray_i.tmin, tmax: ray_i.tmax};
+
+  for (genvar p = 0; p < PosShear; p++) begin : g_shear_ray
+    always_ff @(posedge clk_i) begin
+      if (valid_q[p]) begin
+        shear_ray_q[p+1] <= shear_ray_q[p];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PosDet; p++) begin : g_interval
+    always_ff @(posedge clk_i) begin
+      if (tail_q[p]) begin
+        interval_q[p+1] <= interval_q[p];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Translate
+  // ==========================================================================
+
+  // A first beat moves v0, v1 and the x and y of v2 by the origin. A second
+  // beat brings v2.z in word 0, which takes the first adder.
+  logic    [NumTranslate-1:0] translate_valid;
+  logic    [NumTranslate-1:0] translate_done;
+  fp_ext_t [NumTranslate-1:0] translate_value;
+
+  for (genvar i = 0; i < NumTranslate; i++) begin : g_translate
+    rt_word_t vertex_word;
+    rt_word_t origin_word;
+
+    assign vertex_word        = data_i[i*WordWidth+:WordWidth];
+    assign origin_word        = (second_i && i == 0) ? ray_i.origin[AxisZ] : ray_i.origin[i%3];
+    assign translate_valid[i] = valid_i && (i == 0 || !second_i);
+
+    ttc_fp_ext_add u_translate (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (translate_valid[i]),
+      .a_i     (fp_to_ext(vertex_word)),
+      .b_i     (fp_ext_neg(fp_to_ext(origin_word))),
+      .valid_o (translate_done[i]),
+      .value_o (translate_value[i])
+    );
+  end
+
+  // ==========================================================================
+  // Translated v2 buffer
+  // ==========================================================================
+
+  translate_row_t translate_row;
+
+  assign translate_row = '{x: translate_value[6], y: translate_value[7]};
+
+  logic           translate_rd;
+  logic           translate_wr;
+  logic           translate_forward;
+  logic           translate_forward_q;
+  translate_row_t translate_forward_row_q;
+  translate_row_t translate_ram_row;
+  translate_row_t translate_saved;
+
+  // A second beat right behind its first beat reads the row in the cycle of
+  // its write, so the row is taken from the write port instead of the RAM.
+  assign translate_wr      = first_q[PosShear];
+  assign translate_rd      = tail_q[PosShear-1];
+  assign translate_forward = translate_rd && translate_wr
+                          && (slot_q[PosShear-1] == slot_q[PosShear]);
+
+  ttc_ram_1r1w #(
+    .Width ($bits(translate_row_t)),
+    .Depth (NumSlots)
+  ) u_translate_buffer (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rd_en_i   (translate_rd && !translate_forward),
+    .rd_addr_i (slot_q[PosShear-1]),
+    .rd_data_o (translate_ram_row),
+    .wr_en_i   (translate_wr),
+    .wr_addr_i (slot_q[PosShear]),
+    .wr_data_i (translate_row)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      translate_forward_q <= 1'b0;
+    end else if (translate_rd) begin
+      translate_forward_q <= translate_forward;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (translate_forward) begin
+      translate_forward_row_q <= translate_row;
+    end
+  end
+
+  assign translate_saved = translate_forward_q ? translate_forward_row_q : translate_ram_row;
+
+  // ==========================================================================
+  // Shear
+  // ==========================================================================
+
+  // The first two shear units and the first scale take A for a first beat
+  // and C for a second beat. The others take B and idle on second beats.
+  shear_ray_t         shear_ray;
+  fp_ext_t      [2:0] vertex_a;
+  fp_ext_t      [2:0] vertex_b;
+  fp_ext_t      [2:0] vertex_c;
+  fp_ext_t      [2:0] vertex_near;
+  logic               shear_second;
+
+  assign shear_ray    = shear_ray_q[PosShear];
+  assign shear_second = second_q[PosShear];
+
+  assign vertex_a = {translate_value[2], translate_value[1], translate_value[0]};
+  assign vertex_b = {translate_value[5], translate_value[4], translate_value[3]};
+  assign vertex_c = {translate_value[0], translate_saved.y, translate_saved.x};
+
+  assign vertex_near = shear_second ? vertex_c : vertex_a;
+
+  logic    [NumShear-1:0] shear_valid;
+  logic    [NumShear-1:0] shear_done;
+  fp_ext_t [NumShear-1:0] shear_a;
+  fp_ext_t [NumShear-1:0] shear_b;
+  fp_ext_t [NumShear-1:0] shear_c;
+  fp_ext_t [NumShear-1:0] shear_value;
+
+  assign shear_a = {
+    fp_ext_neg(shear_ray.sy),
+    fp_ext_neg(shear_ray.sx),
+    fp_ext_neg(shear_ray.sy),
+    fp_ext_neg(shear_ray.sx)
+  };
+
+  assign shear_b = {
+    vertex_b[shear_ray.kz],
+    vertex_b[shear_ray.kz],
+    vertex_near[shear_ray.kz],
+    vertex_near[shear_ray.kz]
+  };
+
+  assign shear_c = {
+    vertex_b[shear_ray.ky],
+    vertex_b[shear_ray.kx],
+    vertex_near[shear_ray.ky],
+    vertex_near[shear_ray.kx]
+  };
+
+  for (genvar i = 0; i < NumShear; i++) begin : g_shear
+    assign shear_valid[i] = valid_q[PosShear] && (i < 2 || !shear_second);
+
+    ttc_fp_dot2 u_shear (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (shear_valid[i]),
+      .a_i     (shear_a[i]),
+      .b_i     (shear_b[i]),
+      .c_i     (shear_c[i]),
+      .d_i     (ExtOne),
+      .valid_o (shear_done[i]),
+      .value_o (shear_value[i])
+    );
+  end
+
+  // Az and Bz on a first beat, Cz on a second
+  logic    [NumScale-1:0] scale_valid;
+  logic    [NumScale-1:0] scale_done;
+  fp_ext_t [NumScale-1:0] scale_b;
+  fp_ext_t [NumScale-1:0] scale_value;
+
+  assign scale_b = {vertex_b[shear_ray.kz], vertex_near[shear_ray.kz]};
+
+  for (genvar i = 0; i < NumScale; i++) begin : g_scale
+    assign scale_valid[i] = valid_q[PosShear] && (i == 0 || !shear_second);
+
+    ttc_fp_ext_mul u_scale (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (scale_valid[i]),
+      .a_i     (shear_ray.sz),
+      .b_i     (scale_b[i]),
+      .valid_o (scale_done[i]),
+      .value_o (scale_value[i])
+    );
+  end
+
+  // The shorter of the two results waits for the longer
+  fp_ext_t [NumShear-1:0] shear_wait_q [ShearWait+1];
+  fp_ext_t [NumScale-1:0] scale_wait_q [ScaleWait+1];
+
+  assign shear_wait_q[0] = shear_value;
+  assign scale_wait_q[0] = scale_value;
+
+  for (genvar p = 0; p < ShearWait; p++) begin : g_shear_wait
+    always_ff @(posedge clk_i) begin
+      if (valid_q[PosShear+DotLatency+p]) begin
+        shear_wait_q[p+1] <= shear_wait_q[p];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < ScaleWait; p++) begin : g_scale_wait
+    always_ff @(posedge clk_i) begin
+      if (valid_q[PosShear+MulLatency+p]) begin
+        scale_wait_q[p+1] <= scale_wait_q[p];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Sheared A and B buffer
+  // ==========================================================================
+
+  fp_ext_t [NumShear-1:0] sheared;
+  fp_ext_t [NumScale-1:0] scaled;
+  shear_row_t             shear_row;
+
+  assign sheared   = shear_wait_q[ShearWait];
+  assign scaled    = scale_wait_q[ScaleWait];
+  assign shear_row = '{ax: sheared[0], ay: sheared[1], bx: sheared[2], by: sheared[3]};
+
+  logic       shear_rd;
+  logic       shear_wr;
+  logic       shear_forward;
+  logic       shear_forward_q;
+  shear_row_t shear_forward_row_q;
+  shear_row_t shear_ram_row;
+  shear_row_t shear_saved;
+
+  assign shear_wr      = first_q[PosEdge];
+  assign shear_rd      = tail_q[PosEdge-1];
+  assign shear_forward = shear_rd && shear_wr && (slot_q[PosEdge-1] == slot_q[PosEdge]);
+
+  ttc_ram_1r1w #(
+    .Width ($bits(shear_row_t)),
+    .Depth (NumSlots)
+  ) u_shear_buffer (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rd_en_i   (shear_rd && !shear_forward),
+    .rd_addr_i (slot_q[PosEdge-1]),
+    .rd_data_o (shear_ram_row),
+    .wr_en_i   (shear_wr),
+    .wr_addr_i (slot_q[PosEdge]),
+    .wr_data_i (shear_row)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      shear_forward_q <= 1'b0;
+    end else if (shear_rd) begin
+      shear_forward_q <= shear_forward;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (shear_forward) begin
+      shear_forward_row_q <= shear_row;
+    end
+  end
+
+  assign shear_saved = shear_forward_q ? shear_forward_row_q : shear_ram_row;
+
+  // ==========================================================================
+  // Edge functions
+  // ==========================================================================
+
+  // The first unit gives W on a first beat and U on a second, the second
+  // unit gives V. Each is a difference of two products rounded once.
+  logic                  edge_second;
+  logic    [NumEdge-1:0] edge_valid;
+  logic    [NumEdge-1:0] edge_done;
+  fp_ext_t [NumEdge-1:0] edge_a;
+  fp_ext_t [NumEdge-1:0] edge_b;
+  fp_ext_t [NumEdge-1:0] edge_c;
+  fp_ext_t [NumEdge-1:0] edge_d;
+  fp_ext_t [NumEdge-1:0] edge_value;
+
+  assign edge_second = second_q[PosEdge];
+
+  always_comb begin
+    if (edge_second) begin
+      edge_a[0] = sheared[0];
+      edge_b[0] = shear_saved.by;
+      edge_c[0] = fp_ext_neg(sheared[1]);
+      edge_d[0] = shear_saved.bx;
+    end else begin
+      edge_a[0] = sheared[2];
+      edge_b[0] = sheared[1];
+      edge_c[0] = fp_ext_neg(sheared[3]);
+      edge_d[0] = sheared[0];
+    end
+    edge_a[1] = shear_saved.ax;
+    edge_b[1] = sheared[1];
+    edge_c[1] = fp_ext_neg(shear_saved.ay);
+    edge_d[1] = sheared[0];
+  end
+
+  for (genvar i = 0; i < NumEdge; i++) begin : g_edge
+    assign edge_valid[i] = valid_q[PosEdge] && (i == 0 || edge_second);
+
+    ttc_fp_dot2 u_edge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .valid_i (edge_valid[i]),
+      .a_i     (edge_a[i]),
+      .b_i     (edge_b[i]),
+      .c_i     (edge_c[i]),
+      .d_i     (edge_d[i]),
+      .valid_o (edge_done[i]),
+      .value_o (edge_value[i])
+    );
+  end
+
+  // Az and Bz of a first beat, or Cz of a second, beside the edge units
+  fp_ext_t [NumScale-1:0] scaled_q[DotLatency+1];
+
+  assign scaled_q[0] = scaled;
+
+  for (genvar p = 0; p < DotLatency; p++) begin : g_scaled
+    always_ff @(posedge clk_i) begin
+      if (valid_q[PosEdge+p]) begin
+        scaled_q[p+1] <= scaled_q[p];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // First beat results buffer
+  // ==========================================================================
+
+  edge_row_t edge_row;
+
+  always_comb begin
+    edge_row.nonfinite = nonfinite_q[PosTail];
+    edge_row.w         = edge_value[0];
+    edge_row.az        = scaled_q[DotLatency][0];
+    edge_row.bz        = scaled_q[DotLatency][1];
+  end
+
+  logic      edge_rd;
+  logic      edge_wr;
+  logic      edge_forward;
+  logic      edge_forward_q;
+  edge_row_t edge_forward_row_q;
+  edge_row_t edge_ram_row;
+  edge_row_t edge_saved;
+
+  assign edge_wr      = first_q[PosTail];
+  assign edge_rd      = tail_q[PosTail-1];
+  assign edge_forward = edge_rd && edge_wr && (slot_q[PosTail-1] == slot_q[PosTail]);
+
+  ttc_ram_1r1w #(
+    .Width ($bits(edge_row_t)),
+    .Depth (NumSlots)
+  ) u_edge_buffer (
+    .clk_i     (clk_i),
+    .rst_ni    (rst_ni),
+    .rd_en_i   (edge_rd && !edge_forward),
+    .rd_addr_i (slot_q[PosTail-1]),
+    .rd_data_o (edge_ram_row),
+    .wr_en_i   (edge_wr),
+    .wr_addr_i (slot_q[PosTail]),
+    .wr_data_i (edge_row)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_forward_q <= 1'b0;
+    end else if (edge_rd) begin
+      edge_forward_q <= edge_forward;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (edge_forward) begin
+      edge_forward_row_q <= edge_row;
+    end
+  end
+
+  assign edge_saved = edge_forward_q ? edge_forward_row_q : edge_ram_row;
+
+  // ==========================================================================
+  // Tail: det and T
+  // ==========================================================================
+
+  fp_ext_t     edge_u;
+  fp_ext_t     edge_v;
+  fp_ext_t     edge_w;
+  fp_ext_t     scaled_cz;
+  tail_flags_t tail_flags;
+  logic        any_negative;
+  logic        any_positive;
+
+  assign edge_u    = edge_value[0];
+  assign edge_v    = edge_value[1];
+  assign edge_w    = edge_saved.w;
+  assign scaled_cz = scaled_q[DotLatency][0];
+
+  fp_ext_t [2:0] edges;
+
+  assign edges = {edge_w, edge_v, edge_u};
+
+  always_comb begin
+    any_negative = 1'b0;
+    any_positive = 1'b0;
+    for (int unsigned i = 0; i < 3; i++) begin
+      any_negative |= edges[i].sign && !edges[i].zero && !edges[i].nan;
+      any_positive |= !edges[i].sign && !edges[i].zero && !edges[i].nan;
+    end
+  end
+
+  assign tail_flags.nonfinite = nonfinite_q[PosTail] || edge_saved.nonfinite;
+  assign tail_flags.mixed     = any_negative && any_positive;
+
+  // U + V and U Az + V Bz
+  logic    sum_done;
+  fp_ext_t sum_value;
+  logic    product_done;
+  fp_ext_t product_value;
+
+  ttc_fp_ext_add u_sum (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (tail_q[PosTail]),
+    .a_i     (edge_u),
+    .b_i     (edge_v),
+    .valid_o (sum_done),
+    .value_o (sum_value)
+  );
+
+  ttc_fp_dot2 u_product (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (tail_q[PosTail]),
+    .a_i     (edge_u),
+    .b_i     (edge_saved.az),
+    .c_i     (edge_v),
+    .d_i     (edge_saved.bz),
+    .valid_o (product_done),
+    .value_o (product_value)
+  );
+
+  // W and Cz wait for the first sums
+  fp_ext_t w_q  [WidthWait+1];
+  fp_ext_t cz_q [DotLatency+1];
+
+  assign w_q[0]  = edge_w;
+  assign cz_q[0] = scaled_cz;
+
+  for (genvar p = 0; p < WidthWait; p++) begin : g_w
+    always_ff @(posedge clk_i) begin
+      if (tail_q[PosTail+p]) begin
+        w_q[p+1] <= w_q[p];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < DotLatency; p++) begin : g_cz
+    always_ff @(posedge clk_i) begin
+      if (tail_q[PosTail+p]) begin
+        cz_q[p+1] <= cz_q[p];
+      end
+    end
+  end
+
+  // det = (U + V) + W and T = (U Az + V Bz) + W Cz
+  logic    det_done;
+  fp_ext_t det_value;
+  logic    distance_done;
+  fp_ext_t distance_value;
+
+  ttc_fp_ext_add u_det (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (tail_q[PosTail+AddLatency]),
+    .a_i     (sum_value),
+    .b_i     (w_q[AddLatency]),
+    .valid_o (det_done),
+    .value_o (det_value)
+  );
+
+  ttc_fp_dot2 u_distance (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (tail_q[PosTail+DotLatency]),
+    .a_i     (w_q[DotLatency]),
+    .b_i     (cz_q[DotLatency]),
+    .c_i     (product_value),
+    .d_i     (ExtOne),
+    .valid_o (distance_done),
+    .value_o (distance_value)
+  );
+
+  // ==========================================================================
+  // Tail: interval bounds
+  // ==========================================================================
+
+  // The bounds are scaled by |det|, which equals the flip of a negative det
+  logic    [1:0] bound_done;
+  bounds_t       bounds;
+  fp_ext_t       det_magnitude;
+  det_flags_t    det_flags;
+  interval_t     interval;
+
+  assign interval      = interval_q[PosDet];
+  assign det_magnitude = fp_ext_abs(det_value);
+  assign det_flags     = '{zero: det_value.zero, negative: det_value.sign && !det_value.zero};
+
+  ttc_fp_ext_mul u_lower (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (tail_q[PosDet]),
+    .a_i     (fp_to_ext(interval.tmin)),
+    .b_i     (det_magnitude),
+    .valid_o (bound_done[0]),
+    .value_o (bounds.lower)
+  );
+
+  ttc_fp_ext_mul u_upper (
+    .clk_i   (clk_i),
+    .rst_ni  (rst_ni),
+    .valid_i (tail_q[PosDet]),
+    .a_i     (fp_to_ext(interval.tmax)),
+    .b_i     (det_magnitude),
+    .valid_o (bound_done[1]),
+    .value_o (bounds.upper)
+  );
+
+  // ==========================================================================
+  // Tail: alignment of the outcome terms
+  // ==========================================================================
+
+  tail_flags_t tail_flags_q [PosCompare-PosTail+1];
+  det_flags_t  det_flags_q  [PosCompare-PosDet+1];
+  fp_ext_t     distance_q   [DistanceWait+1];
+  bounds_t     bounds_q     [BoundWait+1];
+
+  assign tail_flags_q[0] = tail_flags;
+  assign det_flags_q[0]  = det_flags;
+  assign distance_q[0]   = distance_value;
+  assign bounds_q[0]     = bounds;
+
+  for (genvar p = 0; p < PosCompare - PosTail; p++) begin : g_tail_flags
+    always_ff @(posedge clk_i) begin
+      if (tail_q[PosTail+p]) begin
+        tail_flags_q[p+1] <= tail_flags_q[p];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < PosCompare - PosDet; p++) begin : g_det_flags
+    always_ff @(posedge clk_i) begin
+      if (tail_q[PosDet+p]) begin
+        det_flags_q[p+1] <= det_flags_q[p];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < DistanceWait; p++) begin : g_distance
+    always_ff @(posedge clk_i) begin
+      if (tail_q[PosDistance+p]) begin
+        distance_q[p+1] <= distance_q[p];
+      end
+    end
+  end
+
+  for (genvar p = 0; p < BoundWait; p++) begin : g_bounds
+    always_ff @(posedge clk_i) begin
+      if (tail_q[PosBound+p]) begin
+        bounds_q[p+1] <= bounds_q[p];
+      end
+    end
+  end
+
+  // ==========================================================================
+  // Outcome
+  // ==========================================================================
+
+  tail_flags_t final_flags;
+  det_flags_t  final_det;
+  fp_ext_t     distance;
+  bounds_t     final_bounds;
+  logic        hit;
+  logic        hit_q;
+
+  assign final_flags  = tail_flags_q[PosCompare-PosTail];
+  assign final_det    = det_flags_q[PosCompare-PosDet];
+  assign final_bounds = bounds_q[BoundWait];
+  assign distance     = final_det.negative ? fp_ext_neg(distance_q[DistanceWait])
+                                           : distance_q[DistanceWait];
+
+  assign hit = second_q[PosCompare] && !final_flags.nonfinite && !final_flags.mixed
+            && !final_det.zero && fp_ext_le(final_bounds.lower, distance)
+            && fp_ext_le(distance, final_bounds.upper);
+
+  always_ff @(posedge clk_i) begin
+    if (valid_q[PosCompare]) begin
+      hit_q <= hit;
+    end
+  end
+
+  assign valid_o = valid_q[Latency];
+  assign hit_o   = hit_q;
+
+  // ==========================================================================
+  // Assertions
+  // ==========================================================================
+
+  // verilog_format: off
+`ifndef SYNTHESIS
+  // The latency checks look back over the whole pipeline
+  /* verilator lint_off TICKCOUNT */
+  initial begin
+    assert (Cfg == RtCfg)
+    else $fatal(1, "ttc_rt_tri_core: Cfg must be the package configuration");
+    assert (Latency == TriCoreLatency)
+    else $fatal(1, "ttc_rt_tri_core: TriCoreLatency differs from the stage schedule");
+    assert (AddLatency > 0 && MulLatency > 0 && DotLatency > 0)
+    else $fatal(1, "ttc_rt_tri_core: the buffers need operators of one cycle or more");
+  end
+
+  // Every operator returns on the position that the schedule gives it
+  a_translate_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    translate_done == {{(NumTranslate-1){first_q[PosShear]}}, valid_q[PosShear]});
+
+  a_shear_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    shear_done == {{2{first_q[PosShear+DotLatency]}}, {2{valid_q[PosShear+DotLatency]}}}
+    && scale_done == {first_q[PosShear+MulLatency], valid_q[PosShear+MulLatency]});
+
+  a_edge_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    edge_done == {tail_q[PosTail], valid_q[PosTail]});
+
+  a_tail_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    sum_done == tail_q[PosTail+AddLatency] && product_done == tail_q[PosTail+DotLatency]
+    && det_done == tail_q[PosDet] && distance_done == tail_q[PosDistance]
+    && bound_done == {2{tail_q[PosBound]}});
+
+  a_fixed_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o == $past(valid_i, Latency));
+
+  a_first_no_hit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o && !second_q[Latency] |-> !hit_o);
+
+  a_hit_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !valid_q[PosCompare] |=> $stable(hit_o));
+
+  a_forward_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !translate_forward && !shear_forward && !edge_forward
+    |=> $stable({translate_forward_row_q, shear_forward_row_q, edge_forward_row_q}));
+
+  a_axes_valid : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i |-> ray_i.kx != 2'd3 && ray_i.ky != 2'd3 && ray_i.kz != 2'd3);
+
+  // Each buffer row is written by a first beat before the second beat of
+  // that slot reads it, and is read at most once.
+  slot_mask_t first_pending_q;
+  slot_mask_t translate_written_q;
+  slot_mask_t shear_written_q;
+  slot_mask_t edge_written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      first_pending_q     <= '0;
+      translate_written_q <= '0;
+      shear_written_q     <= '0;
+      edge_written_q      <= '0;
+    end else begin
+      if (valid_i) begin
+        first_pending_q[slot_i] <= !second_i;
+      end
+      if (translate_rd) begin
+        translate_written_q[slot_q[PosShear-1]] <= 1'b0;
+      end
+      if (translate_wr && !translate_forward) begin
+        translate_written_q[slot_q[PosShear]] <= 1'b1;
+      end
+      if (shear_rd) begin
+        shear_written_q[slot_q[PosEdge-1]] <= 1'b0;
+      end
+      if (shear_wr && !shear_forward) begin
+        shear_written_q[slot_q[PosEdge]] <= 1'b1;
+      end
+      if (edge_rd) begin
+        edge_written_q[slot_q[PosTail-1]] <= 1'b0;
+      end
+      if (edge_wr && !edge_forward) begin
+        edge_written_q[slot_q[PosTail]] <= 1'b1;
+      end
+    end
+  end
+
+  a_second_after_first : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_i && second_i |-> first_pending_q[slot_i]);
+
+  a_translate_written : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    translate_rd |-> translate_written_q[slot_q[PosShear-1]] || translate_forward);
+
+  a_shear_written : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    shear_rd |-> shear_written_q[slot_q[PosEdge-1]] || shear_forward);
+
+  a_edge_written : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    edge_rd |-> edge_written_q[slot_q[PosTail-1]] || edge_forward);
+
+`ifndef FORMAL
+  a_known_control : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !$isunknown(valid_q) && (!valid_i || !$isunknown({second_i, slot_i})));
+
+  a_known_hit : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_o |-> !$isunknown(hit_o));
+`endif
+  /* verilator lint_on TICKCOUNT */
+`endif
+  // verilog_format: on
+
+endmodule
