@@ -150,15 +150,26 @@ module ttc_rt_tri
     else $fatal(1, "ttc_rt_tri: TriLatency must be the core latency and the ray read");
   end
 
+  // The look-back checks start once the pipeline holds no cycle of reset
+  int unsigned settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 0;
+    end else if (settled_q < TriLatency) begin
+      settled_q <= settled_q + 1;
+    end
+  end
+
   a_core_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
     core_done == result_valid_o);
 
   a_fixed_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    result_valid_o == $past(beat_valid_i, TriLatency));
+    settled_q == TriLatency |-> result_valid_o == $past(beat_valid_i, TriLatency));
 
   // Results leave in beat order with the meta of their own beat
   a_meta_order : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    result_valid_o |->
+    settled_q == TriLatency && result_valid_o |->
       result_o.slot == $past(beat_i.slot, TriLatency)
       && result_o.index == $past(beat_i.index, TriLatency)
       && result_o.second == $past(beat_i.second, TriLatency)

@@ -798,6 +798,17 @@ module ttc_rt_tri_core
     else $fatal(1, "ttc_rt_tri_core: the buffers need operators of one cycle or more");
   end
 
+  // The look-back checks start once the pipeline holds no cycle of reset
+  int unsigned settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 0;
+    end else if (settled_q < Latency) begin
+      settled_q <= settled_q + 1;
+    end
+  end
+
   // Every operator returns on the position that the schedule gives it
   a_translate_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
     translate_done == {{(NumTranslate-1){first_q[PosShear]}}, valid_q[PosShear]});
@@ -815,7 +826,7 @@ module ttc_rt_tri_core
     && bound_done == {2{tail_q[PosBound]}});
 
   a_fixed_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    valid_o == $past(valid_i, Latency));
+    settled_q == Latency |-> valid_o == $past(valid_i, Latency));
 
   a_first_no_hit : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_o && !second_q[Latency] |-> !hit_o);
