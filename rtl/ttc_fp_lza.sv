@@ -5,15 +5,18 @@
 
 module ttc_fp_lza
   import ttc_fp_pkg::*;
-(
+#(
+  parameter int unsigned FieldBits = FieldWidth,
+  parameter int unsigned CountBits = CountWidth
+) (
   // Clock, reset and qualifier of the assertions only
-  input  logic                  clk_i,
-  input  logic                  rst_ni,
-  input  logic                  valid_i,
-  input  logic [FieldWidth-1:0] a_i,
-  input  logic [FieldWidth-1:0] b_i,
-  input  logic                  subtract_i,
-  output logic [CountWidth-1:0] count_o
+  input  logic                 clk_i,
+  input  logic                 rst_ni,
+  input  logic                 valid_i,
+  input  logic [FieldBits-1:0] a_i,
+  input  logic [FieldBits-1:0] b_i,
+  input  logic                 subtract_i,
+  output logic [CountBits-1:0] count_o
 );
 
   // ==========================================================================
@@ -23,42 +26,42 @@ module ttc_fp_lza
   // For a - b the first set indicator bit marks the leading one of |a - b| or
   // the bit above it, whichever sign the difference has. For a + b the OR of
   // the operands, moved up one place, gives the same one-bit bound.
-  logic [FieldWidth-1:0] greater;
-  logic [FieldWidth-1:0] smaller;
-  logic [FieldWidth-1:0] equal_above;
-  logic [FieldWidth-1:0] greater_below;
-  logic [FieldWidth-1:0] smaller_below;
-  logic [FieldWidth-1:0] indicator_sub;
-  logic [FieldWidth-1:0] indicator_add;
-  logic [FieldWidth-1:0] either;
-  logic [FieldWidth-1:0] indicator;
+  logic [FieldBits-1:0] greater;
+  logic [FieldBits-1:0] smaller;
+  logic [FieldBits-1:0] equal_above;
+  logic [FieldBits-1:0] greater_below;
+  logic [FieldBits-1:0] smaller_below;
+  logic [FieldBits-1:0] indicator_sub;
+  logic [FieldBits-1:0] indicator_add;
+  logic [FieldBits-1:0] either;
+  logic [FieldBits-1:0] indicator;
 
   assign greater       = a_i & ~b_i;
   assign smaller       = ~a_i & b_i;
-  assign equal_above   = {1'b1, ~(a_i[FieldWidth-1:1] ^ b_i[FieldWidth-1:1])};
-  assign greater_below = {greater[FieldWidth-2:0], 1'b0};
-  assign smaller_below = {smaller[FieldWidth-2:0], 1'b0};
+  assign equal_above   = {1'b1, ~(a_i[FieldBits-1:1] ^ b_i[FieldBits-1:1])};
+  assign greater_below = {greater[FieldBits-2:0], 1'b0};
+  assign smaller_below = {smaller[FieldBits-2:0], 1'b0};
 
-  for (genvar i = 0; i < FieldWidth; i++) begin : g_indicator
+  for (genvar i = 0; i < FieldBits; i++) begin : g_indicator
     assign indicator_sub[i] =
         (equal_above[i] & ((greater[i] & ~smaller_below[i]) | (smaller[i] & ~greater_below[i])))
       | (~equal_above[i] & ((smaller[i] & ~smaller_below[i]) | (greater[i] & ~greater_below[i])));
   end
 
   assign either        = a_i | b_i;
-  assign indicator_add = either | {either[FieldWidth-2:0], 1'b0};
+  assign indicator_add = either | {either[FieldBits-2:0], 1'b0};
   assign indicator     = subtract_i ? indicator_sub : indicator_add;
 
   // ==========================================================================
   // Leading-zero count
   // ==========================================================================
 
-  function automatic logic [CountWidth-1:0] leading_zeros(logic [FieldWidth-1:0] value);
-    logic [CountWidth-1:0] count;
-    count = CountWidth'(FieldWidth);
-    for (int unsigned i = 0; i < FieldWidth; i++) begin
+  function automatic logic [CountBits-1:0] leading_zeros(logic [FieldBits-1:0] value);
+    logic [CountBits-1:0] count;
+    count = CountBits'(FieldBits);
+    for (int unsigned i = 0; i < FieldBits; i++) begin
       if (value[i]) begin
-        count = CountWidth'(FieldWidth - 1 - i);
+        count = CountBits'(FieldBits - 1 - i);
       end
     end
     return count;
@@ -72,8 +75,8 @@ module ttc_fp_lza
 
   // verilog_format: off
 `ifndef SYNTHESIS
-  logic [FieldWidth-1:0] exact;
-  logic [CountWidth-1:0] exact_count;
+  logic [FieldBits-1:0] exact;
+  logic [CountBits-1:0] exact_count;
 
   assign exact       = !subtract_i ? a_i + b_i : (a_i > b_i) ? a_i - b_i : b_i - a_i;
   assign exact_count = leading_zeros(exact);
