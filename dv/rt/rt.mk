@@ -3,15 +3,18 @@
 # Top-level tests of the traversal unit
 # ============================================================================
 
-RT_TB        := dv/rt/rt.f
+# The cases and their expected results are written by the reference model
+-include dv/rt/model/model.mk
+
+RT_TB         := dv/rt/rt.f
 RT_CASE_DIR   = $(BUILD)/rt/cases
-RT_SMALL_DEF := +define+TTC_RT_CFG_SMALL
-RT_SEEDS     := 1 2 3
+RT_SMALL_DEF  := +define+TTC_RT_CFG_SMALL
+RT_SEEDS      := 1 2 3
 
 # Cases of both sizes, each run as it is with random latency, interleaving,
 # AR and response backpressure
-RT_CASES     := closed_mesh open_random thin_triangles axis_rays tmin_tmax degenerate \
-                root_kinds stack_limit step_limit step_limit_zero repeated_tags
+RT_CASE_NAMES := closed_mesh open_random thin_triangles axis_rays tmin_tmax degenerate \
+                 root_kinds stack_limit step_limit step_limit_zero repeated_tags
 
 # Cases of the directed tests and the targets
 RT_CASE_RESET := random_seed1
@@ -20,15 +23,15 @@ RT_CASE_FULL  := random_seed2
 RT_CASE_TIMED := random_seed1
 RT_CASE_RATE  := random_seed3
 
-RT_DIRECTED  := errors rr01 rr03_back_to_back rr03_far_apart long_leaf \
-                reset_traffic first_cycle resp_backpressure_full \
-                latency_ar latency_node latency_tri setup_rate
+RT_DIRECTED   := errors rr01 rr03_back_to_back rr03_far_apart long_leaf \
+                 reset_traffic first_cycle resp_backpressure_full \
+                 latency_ar latency_node latency_tri setup_rate
 
-RT_TARGETS   := $(addprefix test-rt-,$(subst _,-,$(RT_CASES) $(RT_DIRECTED))) \
-                $(addprefix test-rt-small-,$(subst _,-,$(RT_CASES) $(RT_DIRECTED))) \
-                $(addprefix test-rt-random-seed,$(RT_SEEDS)) \
-                $(addprefix test-rt-small-random-seed,$(RT_SEEDS)) \
-                test-rt-stream
+RT_TARGETS    := $(addprefix test-rt-,$(subst _,-,$(RT_CASE_NAMES) $(RT_DIRECTED))) \
+                 $(addprefix test-rt-small-,$(subst _,-,$(RT_CASE_NAMES) $(RT_DIRECTED))) \
+                 $(addprefix test-rt-random-seed,$(RT_SEEDS)) \
+                 $(addprefix test-rt-small-random-seed,$(RT_SEEDS)) \
+                 test-rt-stream
 
 .PHONY: test-rt $(RT_TARGETS)
 
@@ -46,7 +49,7 @@ endef
 # Cases
 # ============================================================================
 
-$(foreach c,$(RT_CASES),$(eval $(call rt_pair,$(c),\
+$(foreach c,$(RT_CASE_NAMES),$(eval $(call rt_pair,$(c),\
   +test=case +cases=$(RT_CASE_DIR)/$(c),+test=case +cases=$(RT_CASE_DIR)/$(c))))
 
 # Every error kind, with beats of unknown IDs among the traffic
