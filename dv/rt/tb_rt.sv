@@ -1046,6 +1046,7 @@ module tb_rt;
       wait_idle("ray after the reset");
 
       // The case once more, every ray to its expected result
+      program_case(c);
       queue_rays(c, 0, c.rays.size());
       wait_idle("case after the reset");
       check_idle_registers("case after the reset", round == 3);
