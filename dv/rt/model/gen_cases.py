@@ -640,6 +640,42 @@ def case_step_limit_zero():
     return case
 
 
+def case_error_order():
+    case = Case("error_order", 126, step_limit=18,
+                note="Steps that meet two or three of the stack, reference and step checks")
+    miss = triangle_from_points((-1, 50, 4), (1, 50, 4), (0, 52, 4))
+    bad = 0x00010003
+    up = (F32_ZERO, F32_ZERO, F32_ONE)
+
+    def chain_to(final_children, plain, pushing):
+        below = case.node(final_children)
+        for _ in range(pushing):
+            below = case.node([below, case.leaf([miss]), 0, 0])
+        for _ in range(plain):
+            below = case.node([0, below, 0, 0])
+        return below
+
+    # (root, full outcome, small outcome)
+    scenarios = [
+        (chain_to([bad, case.leaf([miss]), 0, 0], 0, 16), model.ERR_STACK, model.ERR_STACK),
+        (chain_to([bad, case.leaf([miss]), 0, 0], 0, 4), model.ERR_REFERENCE, model.ERR_STACK),
+        (chain_to([0, 0, bad, 0], 17, 0), model.ERR_REFERENCE, model.ERR_REFERENCE),
+        (chain_to([case.leaf([miss]), case.leaf([miss]), 0, 0], 1, 16), model.ERR_STACK,
+         model.ERR_STACK),
+        (chain_to([case.leaf([miss]), case.leaf([miss]), 0, 0], 13, 4), model.ERR_STEP_LIMIT,
+         model.ERR_STACK),
+        (chain_to([case.leaf([miss]), bad, 0, 0], 16, 0), model.ERR_REFERENCE,
+         model.ERR_REFERENCE),
+    ]
+    for root, full, small in scenarios:
+        for _ in range(2):
+            ray = case.rays.add((f32(case.rng.uniform(-0.3, 0.3)), f32(-0.5), F32_ZERO), up,
+                                root=root)
+            case.expect(ray, ("full",), occluded=0, error=full)
+            case.expect(ray, ("small",), occluded=0, error=small)
+    return case
+
+
 def fault_tree(case, rng):
     """A node over four leaves of small triangles near the origin, the root
     of one fault scenario. Returns the root, the leaves and their triangles."""
@@ -983,6 +1019,7 @@ CASES = {
     "step_limit":      case_step_limit,
     "step_limit_zero": case_step_limit_zero,
     "errors":          case_errors,
+    "error_order":     case_error_order,
     "rr01":            case_rr01,
     "rr03_full":       lambda: case_rr03("full", 8),
     "rr03_small":      lambda: case_rr03("small", 4),
