@@ -294,6 +294,33 @@ def ext_valid(bits):
 
 
 # ============================================================================
+# Comparisons
+# ============================================================================
+
+def less(a, b):
+    """a < b for model values (False when either is the NaN)."""
+    if type(a) is Fraction and type(b) is Fraction:
+        return a.numerator * b.denominator < b.numerator * a.denominator
+    return a < b
+
+
+def less_equal(a, b):
+    """a <= b for model values (False when either is the NaN), with -0 == +0."""
+    if type(a) is Fraction and type(b) is Fraction:
+        return a.numerator * b.denominator <= b.numerator * a.denominator
+    return a <= b
+
+
+def sign_of(x):
+    """-1, 0 or 1 (0 for zeros and the NaN)."""
+    if type(x) is Fraction:
+        return -1 if x.numerator < 0 else 1
+    if x != x or x == 0.0:
+        return 0
+    return -1 if x < 0 else 1
+
+
+# ============================================================================
 # Operations
 # ============================================================================
 
@@ -451,12 +478,12 @@ def tri_ray(ray):
 # Box test
 # ============================================================================
 
-def box_test(origin, rcps, tmin, tmax, lower, upper):
-    """Slab test on box ray data (origin, tmin, tmax, bounds as bits; rcps as values)."""
+def box_interval(origin, rcps, tmin, tmax, lower, upper):
+    """Computed (entry, exit) of the slab test, or None for a box with a NaN coordinate."""
     low = [to_ext(w) for w in lower]
     high = [to_ext(w) for w in upper]
     if any(is_nan(v) for v in low + high):
-        return False
+        return None
 
     entry = to_ext(tmin)
     leave = to_ext(tmax)
@@ -466,19 +493,29 @@ def box_test(origin, rcps, tmin, tmax, lower, upper):
         t1 = mul(sub(high[axis], o), rcps[axis])
         if is_nan(t0) or is_nan(t1):
             continue
-        near, far = (t0, t1) if t0 <= t1 else (t1, t0)
-        if near > entry:
+        near, far = (t0, t1) if less_equal(t0, t1) else (t1, t0)
+        if less(entry, near):
             entry = near
-        if far < leave:
+        if less(far, leave):
             leave = far
+    return entry, leave
 
+
+def box_decide(entry, leave):
+    """Hit from the computed entry and exit, with the relative margin."""
     if entry == POS_INF or leave == NEG_INF:
         return False
-    if entry <= leave:
+    if less_equal(entry, leave):
         return True
     difference = sub(entry, leave)
     bound = max(abs(Fraction(entry)), abs(Fraction(leave))) * BOX_MARGIN
-    return difference <= bound
+    return less_equal(difference, bound)
+
+
+def box_test(origin, rcps, tmin, tmax, lower, upper):
+    """Slab test on box ray data (origin, tmin, tmax, bounds as bits; rcps as values)."""
+    interval = box_interval(origin, rcps, tmin, tmax, lower, upper)
+    return interval is not None and box_decide(*interval)
 
 
 def box_hit(ray, lower, upper):
@@ -556,20 +593,21 @@ def tri_test(origin, kx, ky, kz, sx, sy, sz, tmin, tmax, v0, v1, v2):
     u = dot2(cx, by, neg(cy), bx)
     v = dot2(ax, cy, neg(ay), cx)
     w = dot2(bx, ay, neg(by), ax)
-    if (u < 0 or v < 0 or w < 0) and (u > 0 or v > 0 or w > 0):
+    signs = (sign_of(u), sign_of(v), sign_of(w))
+    if -1 in signs and 1 in signs:
         return False
 
     det = add(add(u, v), w)
-    if det == 0:
+    if sign_of(det) == 0:
         return False
     t = dot2(dot2(u, az, v, bz), ONE, w, cz)
-    if det < 0:
+    if sign_of(det) < 0:
         t = neg(t)
         det = neg(det)
 
     lo = mul(to_ext(tmin), det)
     hi = mul(to_ext(tmax), det)
-    return lo <= t <= hi
+    return less_equal(lo, t) and less_equal(t, hi)
 
 
 def tri_hit(ray, v0, v1, v2):
