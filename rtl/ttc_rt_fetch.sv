@@ -349,8 +349,10 @@ module ttc_rt_fetch
   a_rready_low_in_reset : assert property (@(posedge clk_i)
     !rst_ni |-> !m_axi_rready_o && !m_axi_arvalid_o && !box_beat_valid_o && !tri_beat_valid_o);
 
-  a_rready_high : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    m_axi_rready_o);
+  // Sampled reset rather than disable iff, which would see the released
+  // reset against the sampled RREADY in the first cycle
+  a_rready_high : assert property (@(posedge clk_i)
+    rst_ni |-> m_axi_rready_o);
 
   a_ar_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     m_axi_arvalid_o && !m_axi_arready_i |=> m_axi_arvalid_o
