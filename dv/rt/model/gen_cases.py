@@ -12,6 +12,7 @@ import sys
 import time
 from collections import Counter
 from concurrent.futures import ProcessPoolExecutor
+from functools import lru_cache
 from pathlib import Path
 
 sys.path.insert(0, str(Path(__file__).resolve().parent))
@@ -22,6 +23,12 @@ from bvh_build import (F32_NEG_INF, F32_POS_INF, NODE_BYTES, PAGE_BYTES,  # noqa
                        ref_address, triangle_from_points, value)
 
 GENERATOR = "dv/rt/model/gen_cases.py"
+
+# The recursive cross-check repeats every test of the model, so the outcomes
+# are cached within each process
+model.rt_arith.box_hit = lru_cache(maxsize=1 << 20)(model.rt_arith.box_hit)
+model.rt_arith.tri_hit = lru_cache(maxsize=1 << 20)(model.rt_arith.tri_hit)
+sys.setrecursionlimit(10000)
 BOTH = ("full", "small")
 
 F32_ZERO = 0x00000000
@@ -1098,6 +1105,80 @@ def counts_consistent(outcome, faults):
             and outcome.beats_dropped < beats + (outcome.beats == 0))
 
 
+class Recursive:
+    """Depth-first traversal written as recursion, with the stack depth
+    derived from the path, to cross-check the model's explicit stack. A
+    record is non-empty while a node on the path has hit children left
+    after the branch being visited."""
+
+    def __init__(self, ray, memory, faults, size, step_limit):
+        self.ray = ray
+        self.arith_ray = model.rt_arith.Ray(ray.origin, ray.dir, ray.tmin, ray.tmax)
+        self.memory = memory
+        self.faults = faults
+        self.size = size
+        self.step_limit = max(step_limit, 1)
+        self.out = model.Outcome(ray.tag)
+
+    def run(self):
+        ray = self.ray
+        try:
+            if model.invalid_ray(ray):
+                self.out.error = model.ERR_INVALID
+            elif not model.f32_greater(ray.tmin, ray.tmax) and ray.root & 3:
+                self.visit(ray.root, 0)
+        except model.Ended:
+            pass
+        return self.out
+
+    def stop(self, error, beats_left=0):
+        self.out.error = error
+        self.out.beats_dropped += beats_left
+        raise model.Ended
+
+    def visit(self, ref, records):
+        if not model.reference_ok(ref, self.size):
+            self.stop(model.ERR_REFERENCE)
+        if self.out.node_fetches + self.out.leaf_fetches == self.step_limit:
+            self.stop(model.ERR_STEP_LIMIT)
+        address = ref_address(ref)
+        is_node = ref & 3 == 1
+        expected = 4 if is_node else 2 * ((ref >> 2) & 0xF)
+        sent, markers = self.faults.burst(address, expected)
+        self.out.beats += sent
+        beats = [model.read_beat(self.memory, address + 32 * b) for b in range(sent)]
+
+        if is_node:
+            self.out.node_fetches += 1
+            hits = []
+            for child, words in enumerate(beats):
+                if markers[child]:
+                    self.stop(model.ERR_MEMORY, sent - 1 - child)
+                self.out.boxes_tested += 1
+                if model.rt_arith.box_hit(self.arith_ray, words[0:3], words[3:6]) and words[6] & 3:
+                    self.out.boxes_hit += 1
+                    hits.append(words[6])
+            if len(hits) > 1 and records == self.size.stack_records:
+                self.stop(model.ERR_STACK)
+            for index, child in enumerate(hits):
+                self.visit(child, records + (index < len(hits) - 1))
+            return
+
+        self.out.leaf_fetches += 1
+        for beat, words in enumerate(beats):
+            if markers[beat]:
+                self.stop(model.ERR_MEMORY, sent - 1 - beat)
+            if beat % 2:
+                first = beats[beat - 1]
+                self.out.tris_tested += 1
+                if model.rt_arith.tri_hit(self.arith_ray, first[0:3], first[3:6],
+                                          (first[6], first[7], words[0])):
+                    self.out.tris_hit += 1
+                    self.out.occluded = 1
+                    self.out.triangle = address + 64 * (beat // 2)
+                    self.stop(model.ERR_NONE, sent - 1 - beat)
+
+
 def self_check(rays, outcomes, memory, size, exhaustive, unbounded, sample=None):
     """(rays compared, disagreements) of the brute-force any-hit."""
     triangles = {}
@@ -1215,6 +1296,10 @@ def generate(name, out, exhaustive):
                 problems.append(f"{size_name}: tag {ray.tag:04x} gave {outcome.line()}, "
                                 f"wanted occluded {occluded} error {error} triangle {triangle}")
         for ray, outcome in zip(case.rays.rays, outcomes):
+            again = Recursive(ray, case.image.beats, case.faults, size, step_limit).run()
+            if again.line() != outcome.line():
+                problems.append(f"{size_name}: the recursive traversal gives {again.line()} "
+                                f"where the model gives {outcome.line()}")
             if not counts_consistent(outcome, case.faults):
                 problems.append(f"{size_name}: counts of tag {ray.tag:04x} do not add up: "
                                 f"{outcome.line()}")
