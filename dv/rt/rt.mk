@@ -14,7 +14,7 @@ RT_SEEDS      := 1 2 3
 # Cases of both sizes, each run as it is with random latency, interleaving,
 # AR and response backpressure
 RT_CASE_NAMES := closed_mesh open_random thin_triangles axis_rays tmin_tmax degenerate \
-                 root_kinds stack_limit step_limit step_limit_zero repeated_tags
+                 root_kinds stack_limit step_limit step_limit_zero error_order repeated_tags
 
 # Cases of the directed tests and the targets
 RT_CASE_RESET := random_seed1
