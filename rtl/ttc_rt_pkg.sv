@@ -298,6 +298,15 @@ package ttc_rt_pkg;
   } rt_end_t;
 
   // ==========================================================================
+  // Box pipeline latency
+  // ==========================================================================
+
+  // The core runs the slab differences and products, then the slab, interval
+  // and decision stages. The pipeline adds the ray data read.
+  localparam int unsigned BoxCoreLatency = ExtAddLatency + ExtMulLatency + 3;
+  localparam int unsigned BoxLatency = BoxCoreLatency + 1;
+
+  // ==========================================================================
   // Triangle pipeline latency
   // ==========================================================================
 
