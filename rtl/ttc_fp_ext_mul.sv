@@ -53,6 +53,7 @@ module ttc_fp_ext_mul
   // Stage 1: special results and exponent
   // ==========================================================================
 
+  // A zero or infinite product takes the sign rule of binary32
   always_comb begin
     control_d.special       = 1'b1;
     control_d.special_value = ExtZero;
@@ -62,7 +63,8 @@ module ttc_fp_ext_mul
       control_d.special_value      = ExtPosInf;
       control_d.special_value.sign = a_i.sign ^ b_i.sign;
     end else if (a_i.zero || b_i.zero) begin
-      control_d.special_value = ExtZero;
+      control_d.special_value      = ExtZero;
+      control_d.special_value.sign = a_i.sign ^ b_i.sign;
     end else begin
       control_d.special = 1'b0;
     end

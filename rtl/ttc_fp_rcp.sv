@@ -89,7 +89,7 @@ module ttc_fp_rcp
 
   assign operand = fp_to_ext(value_i);
 
-  // 1/inf is +0 and 1/0 an infinity of the zero's sign
+  // 1/inf is a zero and 1/0 an infinity, both of the operand's sign
   always_comb begin
     control_d               = '0;
     control_d.special       = 1'b1;
@@ -101,7 +101,8 @@ module ttc_fp_rcp
     if (operand.nan) begin
       control_d.special_value = ExtNan;
     end else if (operand.infinity) begin
-      control_d.special_value = ExtZero;
+      control_d.special_value      = ExtZero;
+      control_d.special_value.sign = operand.sign;
     end else if (operand.zero) begin
       control_d.special_value      = ExtPosInf;
       control_d.special_value.sign = operand.sign;
