@@ -246,9 +246,9 @@ module ttc_rt_intake
     root_fetch.leaf  = root_kind == RefLeaf;
     root_fetch.count = (root_kind == RefLeaf) ? root_count : '0;
     if (root_kind == RefLeaf) begin
-      root_fetch.addr = rt_addr_t'(root) & ~rt_addr_t'((1 << LeafAddrLsb) - 1);
+      root_fetch.addr = rt_addr_t'(root) & ~rt_addr_t'(TriangleBytes - 1);
     end else begin
-      root_fetch.addr = rt_addr_t'(root) & ~rt_addr_t'((1 << NodeAddrLsb) - 1);
+      root_fetch.addr = rt_addr_t'(root) & ~rt_addr_t'(NodeBytes - 1);
     end
   end
 
