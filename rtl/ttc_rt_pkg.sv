@@ -21,37 +21,39 @@ package ttc_rt_pkg;
     int unsigned CounterWidth;
   } ttc_rt_cfg_t;
 
-  // One of the three is selected by a define, so each build leaves two unread
+  // One of the three is selected by a define, so each build leaves two unread.
+  // The literals are positional because Verilator resolves a member label
+  // that matches a package parameter (NumSlots) as that parameter.
   /* verilator lint_off UNUSEDPARAM */
   // verilog_format: off
   localparam ttc_rt_cfg_t RtCfgFull = '{
-    NumSlots:         32,
-    StackRecords:     16,
-    MaxLeafTriangles: 8,
-    TagWidth:         16,
-    AddrWidth:        32,
-    StepWidth:        16,
-    CounterWidth:     64
+    32,  // NumSlots
+    16,  // StackRecords
+    8,   // MaxLeafTriangles
+    16,  // TagWidth
+    32,  // AddrWidth
+    16,  // StepWidth
+    64   // CounterWidth
   };
 
   localparam ttc_rt_cfg_t RtCfgSmall = '{
-    NumSlots:         4,
-    StackRecords:     4,
-    MaxLeafTriangles: 4,
-    TagWidth:         16,
-    AddrWidth:        32,
-    StepWidth:        16,
-    CounterWidth:     64
+    4,   // NumSlots
+    4,   // StackRecords
+    4,   // MaxLeafTriangles
+    16,  // TagWidth
+    32,  // AddrWidth
+    16,  // StepWidth
+    64   // CounterWidth
   };
 
   localparam ttc_rt_cfg_t RtCfgProof = '{
-    NumSlots:         2,
-    StackRecords:     2,
-    MaxLeafTriangles: 2,
-    TagWidth:         2,
-    AddrWidth:        12,
-    StepWidth:        4,
-    CounterWidth:     16
+    2,   // NumSlots
+    2,   // StackRecords
+    2,   // MaxLeafTriangles
+    2,   // TagWidth
+    12,  // AddrWidth
+    4,   // StepWidth
+    16   // CounterWidth
   };
   // verilog_format: on
   /* verilator lint_on UNUSEDPARAM */
