@@ -18,7 +18,7 @@ RT_ARITH_BEATS   := 20000
 RT_ARITH_MESHES  := $(sort $(wildcard dv/tests/cases/rt/meshes/*.mesh))
 RT_ARITH_COMMA   := ,
 
-RT_ARITH_TESTS := rcp box box-touch tri tri-watertight box-rate tri-rate
+RT_ARITH_TESTS := rcp box box-touch tri tri-small tri-watertight box-rate tri-rate tri-rate-small
 
 .PHONY: test-rt-arith test-rt-arith-model $(addprefix test-rt-arith-,$(RT_ARITH_TESTS))
 
@@ -57,6 +57,10 @@ $(RT_ARITH_BUILD)/tri_rate.txt: $(RT_ARITH_GEN) $(RT_ARITH_MODEL)
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(RT_ARITH_GEN) tri-rate --count $(RT_ARITH_BEATS) --seed $(RT_ARITH_SEED) --out $@
 
+$(RT_ARITH_BUILD)/tri_rate_small.txt: $(RT_ARITH_GEN) $(RT_ARITH_MODEL)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(RT_ARITH_GEN) tri-rate --count $(RT_ARITH_BEATS) --slots 4 --seed $(RT_ARITH_SEED) --out $@
+
 # ============================================================================
 # Tests
 # ============================================================================
@@ -77,6 +81,10 @@ test-rt-arith-box-touch: $(RT_ARITH_BUILD)/box_touch.hex
 test-rt-arith-tri: $(RT_ARITH_BUILD)/tri.hex
 	$(call sim_test,rt-arith-tri,$(RT_ARITH_DIR)/tri_core.f,tb_rt_tri_core,$(SEED),+vectors=$<,rt-tri-core: $(RT_ARITH_COUNT) of $(RT_ARITH_COUNT) cases match)
 
+# The first-beat buffer has one entry per slot, so the small size runs too
+test-rt-arith-tri-small: $(RT_ARITH_BUILD)/tri.hex
+	$(call sim_test,rt-arith-tri-small,$(RT_ARITH_DIR)/tri_core.f,tb_rt_tri_core,$(SEED),+define+TTC_RT_CFG_SMALL +vectors=$<,rt-tri-core: $(RT_ARITH_COUNT) of $(RT_ARITH_COUNT) cases match)
+
 test-rt-arith-tri-watertight: $(RT_ARITH_BUILD)/watertight.hex
 	$(call sim_test,rt-arith-tri-watertight,$(RT_ARITH_DIR)/tri_core.f,tb_rt_tri_core,$(SEED),+vectors=$< +watertight,rt-tri-core: watertight$(RT_ARITH_COMMA) [1-9][0-9]* of [1-9][0-9]* rays occluded)
 
@@ -85,3 +93,6 @@ test-rt-arith-box-rate: $(RT_ARITH_BUILD)/box_rate.txt
 
 test-rt-arith-tri-rate: $(RT_ARITH_BUILD)/tri_rate.txt
 	$(call sim_test,rt-arith-tri-rate,$(RT_ARITH_DIR)/tri.f,tb_rt_tri,$(SEED),+stream=$<,rt-tri-rate: $(RT_ARITH_BEATS) of $(RT_ARITH_BEATS) beats at one per cycle)
+
+test-rt-arith-tri-rate-small: $(RT_ARITH_BUILD)/tri_rate_small.txt
+	$(call sim_test,rt-arith-tri-rate-small,$(RT_ARITH_DIR)/tri.f,tb_rt_tri,$(SEED),+define+TTC_RT_CFG_SMALL +stream=$<,rt-tri-rate: $(RT_ARITH_BEATS) of $(RT_ARITH_BEATS) beats at one per cycle)

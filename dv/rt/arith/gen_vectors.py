@@ -676,7 +676,8 @@ def gen_box(args):
 
 TRI_KINDS = [
     "random_bits", "geometric", "special_values", "degenerate", "edge_hit", "vertex_hit",
-    "t_bound", "axis_parallel", "largest", "tiny", "shared_edge",
+    "t_bound", "axis_parallel", "largest", "tiny", "shared_edge", "near_edge", "mixed_scale",
+    "extreme_range",
 ]
 
 
@@ -814,6 +815,49 @@ def tri_kind_case(rng, kind):
         centre = point_on_ray(ray, t)
         size = max(abs(c) for c in centre) / rng.choice((1, 4)) + Fraction(1, 1 << 149)
         return ray, triangle_about(rng, centre, size)
+    if kind == "near_edge":
+        # An edge through the ray's point, then one coordinate moved by a unit in
+        # the last place, so that an edge function cancels to a few bits
+        found = None
+        while found is None:
+            found = tri_kind_case(rng, rng.choice(("edge_hit", "vertex_hit")))
+        ray, vertices = found
+        vertices = [list(v) for v in vertices]
+        vertex = rng.randrange(3)
+        axis = rng.randrange(3)
+        word = vertices[vertex][axis]
+        if (word & 0x7FFFFFFF) not in (0, 0x7F7FFFFF):
+            vertices[vertex][axis] = f32_step(word, bool(rng.getrandbits(1)))
+        return ray, [tuple(v) for v in vertices]
+    if kind == "mixed_scale":
+        # Vertices and origin of far apart magnitudes, so that the translation
+        # aligns operands across a wide exponent gap
+        ray = random_ray(rng, "wide")
+        t = Fraction(2) ** rng.randint(-40, 40)
+        centre = point_on_ray(ray, t)
+        size = max(abs(c) for c in centre) * Fraction(1, rng.choice((1, 1 << 10, 1 << 20)))
+        size += Fraction(1, 1 << 140)
+        return ray, triangle_about(rng, centre, size)
+    if kind == "extreme_range":
+        # Ends of the exponent range: subnormal directions with vertices of the
+        # largest magnitudes far from the origin, or one direction component of
+        # the largest magnitude with subnormal vertices about the origin
+        if rng.getrandbits(1):
+            direction = tuple(rng.choice((0x00000001, 0x80000001, subnormal(rng))) for _ in range(3))
+            sign = rng.getrandbits(1)
+            origin = tuple(magnitude(rng, "large", sign) for _ in range(3))
+            vertices = [tuple(magnitude(rng, "large", 1 - sign) for _ in range(3)) for _ in range(3)]
+        else:
+            direction = [subnormal(rng) for _ in range(3)]
+            direction[rng.randrange(3)] = magnitude(rng, "large")
+            origin = tuple(rng.choice((0, SIGN, subnormal(rng))) for _ in range(3))
+            vertices = [tuple(subnormal(rng) for _ in range(3)) for _ in range(3)]
+        tmin, tmax = rng.choice(((0, ra.F32_POS_INF), (ra.F32_NEG_INF, ra.F32_POS_INF),
+                                 (subnormal(rng, 0), ra.F32_MAX)))
+        ray = Ray(origin, tuple(direction), tmin, tmax)
+        if not valid_ray(ray):
+            return None
+        return ray, vertices
     raise ValueError(kind)
 
 
