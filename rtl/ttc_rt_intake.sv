@@ -11,7 +11,7 @@ module ttc_rt_intake
   parameter type         req_t = ttc_rt_pkg::rt_req_t
 ) (
   input  logic        clk_i,
-  // The assertions sample the reset for disable iff
+  // The assertions sample the reset, and ready follows it
   /* verilator lint_off SYNCASYNCNET */
   input  logic        rst_ni,
   /* verilator lint_on SYNCASYNCNET */
@@ -76,8 +76,6 @@ module ttc_rt_intake
   // Slot allocation
   // ==========================================================================
 
-  // Ready waits a cycle after reset so that no request is taken in reset
-  logic       active_q;
   slot_mask_t busy_q;
   slot_mask_t free;
   slot_mask_t alloc_mask;
@@ -101,16 +99,16 @@ module ttc_rt_intake
 
   logic stage_valid_q;
 
-  assign req_ready_o = active_q && slot_free && (!stage_valid_q || stage_leaves);
+  // Ready is gated by the reset, so no request is taken in reset and one can
+  // be taken in the first cycle after it
+  assign req_ready_o = rst_ni && slot_free && (!stage_valid_q || stage_leaves);
   assign take        = req_valid_i && req_ready_o;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
-      busy_q   <= '0;
+      busy_q <= '0;
     end else begin
-      active_q <= 1'b1;
-      busy_q   <= (busy_q & ~release_i) | (take ? alloc_mask : '0);
+      busy_q <= (busy_q & ~release_i) | (take ? alloc_mask : '0);
     end
   end
 
@@ -120,7 +118,7 @@ module ttc_rt_intake
   assign alloc_tag_o   = req_i.tag;
 
   assign event_taken_o   = take;
-  assign event_no_slot_o = active_q && req_valid_i && !slot_free;
+  assign event_no_slot_o = req_valid_i && !slot_free;
 
   // ==========================================================================
   // Intake stage
