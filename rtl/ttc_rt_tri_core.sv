@@ -54,6 +54,12 @@ module ttc_rt_tri_core
   localparam int unsigned NumShear     = 4;
   localparam int unsigned NumScale     = 2;
   localparam int unsigned NumEdge      = 2;
+  localparam int unsigned NumNear      = 7;
+  localparam int unsigned SrcTranslate = 0;
+  localparam int unsigned SrcSavedX    = 3;
+  localparam int unsigned SrcSavedY    = 4;
+  localparam int unsigned SrcForwardX  = 5;
+  localparam int unsigned SrcForwardY  = 6;
   localparam int unsigned ExpLsb       = FracBits;
   // verilog_format: on
 
@@ -232,10 +238,8 @@ module ttc_rt_tri_core
   logic           translate_rd;
   logic           translate_wr;
   logic           translate_forward;
-  logic           translate_forward_q;
   translate_row_t translate_forward_row_q;
   translate_row_t translate_ram_row;
-  translate_row_t translate_saved;
 
   // A second beat right behind its first beat reads the row in the cycle of
   // its write, so the row is taken from the write port instead of the RAM.
@@ -258,21 +262,11 @@ module ttc_rt_tri_core
     .wr_data_i (translate_row)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      translate_forward_q <= 1'b0;
-    end else if (translate_rd) begin
-      translate_forward_q <= translate_forward;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (translate_forward) begin
       translate_forward_row_q <= translate_row;
     end
   end
-
-  assign translate_saved = translate_forward_q ? translate_forward_row_q : translate_ram_row;
 
   // ==========================================================================
   // Shear
@@ -280,21 +274,98 @@ module ttc_rt_tri_core
 
   // The first two shear units and the first scale take A for a first beat
   // and C for a second beat. The others take B and idle on second beats.
-  shear_ray_t         shear_ray;
-  fp_ext_t      [2:0] vertex_a;
-  fp_ext_t      [2:0] vertex_b;
-  fp_ext_t      [2:0] vertex_c;
-  fp_ext_t      [2:0] vertex_near;
-  logic               shear_second;
+  // Their operand muxes are set one cycle ahead from the beat kind, the axes
+  // and the forward, so that only an AND-OR of registered one-hot selects
+  // sits in front of the multipliers.
+  typedef logic [$bits(fp_ext_t)-1:0] ext_bits_t;
+  typedef logic [NumNear-1:0] near_select_t;
+  typedef logic [2:0] far_select_t;
 
-  assign shear_ray    = shear_ray_q[PosShear];
+  rt_axis_e     [2:0] select_axes;
+  logic               select_second;
+  near_select_t [2:0] near_select_d;
+  near_select_t [2:0] near_select_q;
+  far_select_t  [2:0] far_select_d;
+  far_select_t  [2:0] far_select_q;
+
+  assign select_axes   = {shear_ray_q[PosShear-1].kz, shear_ray_q[PosShear-1].ky,
+                          shear_ray_q[PosShear-1].kx};
+  assign select_second = second_q[PosShear-1];
+
+  always_comb begin
+    for (int unsigned r = 0; r < 3; r++) begin
+      far_select_d[r]  = far_select_t'(1) << select_axes[r];
+      near_select_d[r] = '0;
+      if (!select_second) begin
+        near_select_d[r] = near_select_t'(1) << select_axes[r];
+      end else if (select_axes[r] == AxisZ) begin
+        near_select_d[r][SrcTranslate] = 1'b1;
+      end else if (select_axes[r] == AxisX && translate_forward) begin
+        near_select_d[r][SrcForwardX] = 1'b1;
+      end else if (select_axes[r] == AxisX) begin
+        near_select_d[r][SrcSavedX] = 1'b1;
+      end else if (translate_forward) begin
+        near_select_d[r][SrcForwardY] = 1'b1;
+      end else begin
+        near_select_d[r][SrcSavedY] = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      near_select_q <= '0;
+      far_select_q  <= '0;
+    end else if (valid_q[PosShear-1]) begin
+      near_select_q <= near_select_d;
+      far_select_q  <= far_select_d;
+    end
+  end
+
+  // Operands by role: kx, ky, kz
+  ext_bits_t [NumNear-1:0] near_source;
+  ext_bits_t [2:0]         far_source;
+  fp_ext_t   [2:0]         near;
+  fp_ext_t   [2:0]         far;
+
+  assign near_source = {
+    translate_forward_row_q.y,
+    translate_forward_row_q.x,
+    translate_ram_row.y,
+    translate_ram_row.x,
+    translate_value[2],
+    translate_value[1],
+    translate_value[0]
+  };
+
+  assign far_source = {translate_value[5], translate_value[4], translate_value[3]};
+
+  always_comb begin
+    for (int unsigned r = 0; r < 3; r++) begin
+      ext_bits_t near_bits;
+      ext_bits_t far_bits;
+      near_bits = '0;
+      far_bits  = '0;
+      for (int unsigned s = 0; s < NumNear; s++) begin
+        near_bits |= {$bits(fp_ext_t) {near_select_q[r][s]}} & near_source[s];
+      end
+      for (int unsigned s = 0; s < 3; s++) begin
+        far_bits |= {$bits(fp_ext_t) {far_select_q[r][s]}} & far_source[s];
+      end
+      near[r] = fp_ext_t'(near_bits);
+      far[r]  = fp_ext_t'(far_bits);
+    end
+  end
+
+  fp_ext_t shear_sx;
+  fp_ext_t shear_sy;
+  fp_ext_t shear_sz;
+  logic    shear_second;
+
+  assign shear_sx     = shear_ray_q[PosShear].sx;
+  assign shear_sy     = shear_ray_q[PosShear].sy;
+  assign shear_sz     = shear_ray_q[PosShear].sz;
   assign shear_second = second_q[PosShear];
-
-  assign vertex_a = {translate_value[2], translate_value[1], translate_value[0]};
-  assign vertex_b = {translate_value[5], translate_value[4], translate_value[3]};
-  assign vertex_c = {translate_value[0], translate_saved.y, translate_saved.x};
-
-  assign vertex_near = shear_second ? vertex_c : vertex_a;
 
   logic    [NumShear-1:0] shear_valid;
   logic    [NumShear-1:0] shear_done;
@@ -304,25 +375,14 @@ module ttc_rt_tri_core
   fp_ext_t [NumShear-1:0] shear_value;
 
   assign shear_a = {
-    fp_ext_neg(shear_ray.sy),
-    fp_ext_neg(shear_ray.sx),
-    fp_ext_neg(shear_ray.sy),
-    fp_ext_neg(shear_ray.sx)
+    fp_ext_neg(shear_sy),
+    fp_ext_neg(shear_sx),
+    fp_ext_neg(shear_sy),
+    fp_ext_neg(shear_sx)
   };
 
-  assign shear_b = {
-    vertex_b[shear_ray.kz],
-    vertex_b[shear_ray.kz],
-    vertex_near[shear_ray.kz],
-    vertex_near[shear_ray.kz]
-  };
-
-  assign shear_c = {
-    vertex_b[shear_ray.ky],
-    vertex_b[shear_ray.kx],
-    vertex_near[shear_ray.ky],
-    vertex_near[shear_ray.kx]
-  };
+  assign shear_b = {far[2], far[2], near[2], near[2]};
+  assign shear_c = {far[1], far[0], near[1], near[0]};
 
   for (genvar i = 0; i < NumShear; i++) begin : g_shear
     assign shear_valid[i] = valid_q[PosShear] && (i < 2 || !shear_second);
@@ -346,7 +406,7 @@ module ttc_rt_tri_core
   fp_ext_t [NumScale-1:0] scale_b;
   fp_ext_t [NumScale-1:0] scale_value;
 
-  assign scale_b = {vertex_b[shear_ray.kz], vertex_near[shear_ray.kz]};
+  assign scale_b = {far[2], near[2]};
 
   for (genvar i = 0; i < NumScale; i++) begin : g_scale
     assign scale_valid[i] = valid_q[PosShear] && (i == 0 || !shear_second);
@@ -355,7 +415,7 @@ module ttc_rt_tri_core
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .valid_i (scale_valid[i]),
-      .a_i     (shear_ray.sz),
+      .a_i     (shear_sz),
       .b_i     (scale_b[i]),
       .valid_o (scale_done[i]),
       .value_o (scale_value[i])
@@ -833,6 +893,11 @@ module ttc_rt_tri_core
 
   a_hit_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !valid_q[PosCompare] |=> $stable(hit_o));
+
+  a_select_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[PosShear] |-> $onehot(near_select_q[0]) && $onehot(near_select_q[1])
+      && $onehot(near_select_q[2]) && $onehot(far_select_q[0]) && $onehot(far_select_q[1])
+      && $onehot(far_select_q[2]));
 
   a_forward_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !translate_forward && !shear_forward && !edge_forward
