@@ -49,7 +49,6 @@ module ttc_rt_trav
   localparam int unsigned RamDepth       = NumSlots * StackRecords;
   localparam int unsigned RamAddrWidth   = $clog2(RamDepth);
   localparam int unsigned FoundWidth     = $clog2(NodeChildren + 1);
-  localparam int unsigned PlaceWidth     = $clog2(RecordRefs);
   localparam int unsigned LineWidth      = AddrBits - LeafAddrLsb;
   localparam int unsigned PageLineWidth  = $clog2(PageBytes) - LeafAddrLsb;
   localparam int unsigned PageLines      = PageBytes / TriangleBytes;
@@ -57,7 +56,6 @@ module ttc_rt_trav
   typedef logic [LevelWidth-1:0]    level_t;
   typedef logic [RamAddrWidth-1:0]  ram_addr_t;
   typedef logic [FoundWidth-1:0]    found_count_t;
-  typedef logic [PlaceWidth-1:0]    place_t;
   typedef logic [LineWidth-1:0]     line_t;
   typedef rt_ref_t [RecordRefs-1:0] record_t;
   // verilog_format: on
@@ -107,16 +105,37 @@ module ttc_rt_trav
     return used;
   endfunction
 
-  // First place that holds a reference
-  function automatic place_t first_place(record_t record);
-    place_t place;
-    place = '0;
-    for (int p = RecordRefs - 1; p >= 0; p--) begin
-      if (!ref_empty(record[p][RefCountLsb-1:0])) begin
-        place = place_t'(p);
-      end
+  // First place that holds a reference, one-hot
+  function automatic logic [RecordRefs-1:0] first_place(record_t record);
+    logic [RecordRefs-1:0] place;
+    logic                  seen;
+    seen = 1'b0;
+    for (int unsigned p = 0; p < RecordRefs; p++) begin
+      place[p] = !seen && !ref_empty(record[p][RefCountLsb-1:0]);
+      seen     = seen || place[p];
     end
     return place;
+  endfunction
+
+  function automatic rt_ref_t first_ref(record_t record);
+    logic [RecordRefs-1:0] place;
+    rt_ref_t               reference;
+    place     = first_place(record);
+    reference = '0;
+    for (int unsigned p = 0; p < RecordRefs; p++) begin
+      reference = reference | (place[p] ? record[p] : '0);
+    end
+    return reference;
+  endfunction
+
+  function automatic record_t drop_first(record_t record);
+    logic [RecordRefs-1:0] place;
+    record_t               rest;
+    place = first_place(record);
+    for (int unsigned p = 0; p < RecordRefs; p++) begin
+      rest[p] = place[p] ? '0 : record[p];
+    end
+    return rest;
   endfunction
 
   function automatic logic ref_broken(rt_ref_t reference);
@@ -287,7 +306,6 @@ module ttc_rt_trav
   logic                            s1_top_used;
   rt_depth_t                       s1_held;
   record_t                         s1_rest;
-  place_t                          s1_place;
   line_t                           s1_triangle_line;
 
   action_e                         s1_action;
@@ -306,7 +324,6 @@ module ttc_rt_trav
   assign s1_depth       = depth_q[stage1_slot_q];
   assign s1_top_used    = record_used(s1_top);
   assign s1_held        = s1_depth + rt_depth_t'(s1_top_used);
-  assign s1_place       = first_place(s1_top);
 
   assign s1_triangle_line = line_q[stage1_slot_q] + line_t'(hit_index_q[stage1_slot_q]);
 
@@ -357,8 +374,8 @@ module ttc_rt_trav
         end else if (s1_top_used) begin
           // Pop from the top record
           s1_action             = ActFetch;
-          s1_ref                = s1_top[s1_place];
-          s1_top_next[s1_place] = '0;
+          s1_ref      = first_ref(s1_top);
+          s1_top_next = drop_first(s1_top);
         end else if (s1_depth != '0) begin
           // Pop the record below, whose first reference stage 2 takes
           s1_action     = ActFetchRam;
@@ -434,20 +451,13 @@ module ttc_rt_trav
 
   // A record popped from the RAM becomes the top record without its first
   // reference
-  place_t  s2_place;
   rt_ref_t s2_ref;
   record_t s2_top_next;
   logic    s2_fetch;
   logic    s2_broken;
 
-  assign s2_place = first_place(ram_rdata);
-
-  always_comb begin
-    s2_top_next           = ram_rdata;
-    s2_top_next[s2_place] = '0;
-  end
-
-  assign s2_ref    = (s2_action_q == ActFetchRam) ? ram_rdata[s2_place] : s2_ref_q;
+  assign s2_top_next = drop_first(ram_rdata);
+  assign s2_ref      = (s2_action_q == ActFetchRam) ? first_ref(ram_rdata) : s2_ref_q;
   assign s2_broken = ref_broken(s2_ref);
   assign s2_fetch  = stage2_valid_q && (s2_action_q != ActEnd) && !s2_broken && !s2_step_over_q;
 
