@@ -26,11 +26,9 @@ MAX_LEAF_COUNT = 15
 KIND_EMPTY = 0
 KIND_NODE = 1
 KIND_LEAF = 2
-KIND_RESERVED = 3
 
 F32_POS_INF = 0x7F800000
 F32_NEG_INF = 0xFF800000
-F32_QNAN = 0x7FC00000
 MASK32 = 0xFFFFFFFF
 
 
@@ -75,10 +73,6 @@ def leaf_count(ref):
 
 def triangle_from_points(p0, p1, p2):
     return tuple(f32(c) for point in (p0, p1, p2) for c in point)
-
-
-def vertices(triangle):
-    return triangle[0:3], triangle[3:6], triangle[6:9]
 
 
 # ============================================================================

@@ -439,7 +439,7 @@ def case_degenerate():
     ]
     extreme_root, _ = case.build(huge, 4)
 
-    for triangle, target in targets:
+    for _, target in targets:
         for _ in range(3):
             case.rays.aimed(random_point(rng, 16), target, root)
     for triangle in normal[:20]:

@@ -20,8 +20,8 @@ sys.path.insert(0, str(Path(__file__).resolve().parent))
 
 import rt_arith  # noqa: E402
 from bvh_build import (BEAT_BYTES, KIND_EMPTY, KIND_LEAF, KIND_NODE,  # noqa: E402
-                       NODE_BYTES, NODE_CHILDREN, PAGE_BYTES, TRIANGLE_BYTES,
-                       MASK32, leaf_count, ref_address, ref_kind)
+                       MASK32, NODE_CHILDREN, PAGE_BYTES, TRIANGLE_BYTES, leaf_count,
+                       ref_address, ref_kind)
 
 # ============================================================================
 # Sizes and encodings
