@@ -384,8 +384,10 @@ module ttc_rt_top
   a_ar_fields : assert property (@(posedge clk_i) disable iff (!rst_n)
     m_axi_arvalid_o |-> m_axi_arsize_o == AxiSize && m_axi_arburst_o == AxiBurst);
 
-  a_rready_high : assert property (@(posedge clk_i) disable iff (!rst_n)
-    m_axi_rready_o);
+  // Both sides are sampled, so the released reset is not checked against
+  // the RREADY of the cycle before
+  a_rready_high : assert property (@(posedge clk_i)
+    rst_n |-> m_axi_rready_o);
 
   a_no_take_in_reset : assert property (@(posedge clk_i)
     !rst_n |-> !req_ready_o && !resp_valid_o && !m_axi_arvalid_o && !m_axi_rready_o
