@@ -20,7 +20,7 @@ RT_ARITH_COMMA   := ,
 
 RT_ARITH_TESTS := rcp box box-touch tri tri-small tri-watertight box-rate tri-rate tri-rate-small
 
-.PHONY: test-rt-arith test-rt-arith-model $(addprefix test-rt-arith-,$(RT_ARITH_TESTS))
+.PHONY: test-rt-arith test-rt-arith-model test-rt-arith-rcp-sweep $(addprefix test-rt-arith-,$(RT_ARITH_TESTS))
 
 test-rt-arith: $(addprefix test-rt-arith-,$(RT_ARITH_TESTS))
 
@@ -31,6 +31,10 @@ test-rt-arith: $(addprefix test-rt-arith-,$(RT_ARITH_TESTS))
 $(RT_ARITH_BUILD)/rcp.hex: $(RT_ARITH_GEN) $(RT_ARITH_MODEL)
 	@mkdir -p $(dir $@)
 	$(PYTHON) $(RT_ARITH_GEN) rcp --count $(RT_ARITH_COUNT) --seed $(RT_ARITH_SEED) --out $@
+
+$(RT_ARITH_BUILD)/rcp_sweep.hex: $(RT_ARITH_GEN) $(RT_ARITH_MODEL)
+	@mkdir -p $(dir $@)
+	$(PYTHON) $(RT_ARITH_GEN) rcp-sweep --seed $(RT_ARITH_SEED) --out $@
 
 $(RT_ARITH_BUILD)/box.hex: $(RT_ARITH_GEN) $(RT_ARITH_MODEL)
 	@mkdir -p $(dir $@)
@@ -71,6 +75,10 @@ test-rt-arith-model:
 
 test-rt-arith-rcp: $(RT_ARITH_BUILD)/rcp.hex
 	$(call sim_test,rt-arith-rcp,$(RT_ARITH_DIR)/rcp.f,tb_rt_rcp,$(SEED),+vectors=$<,rt-rcp: $(RT_ARITH_COUNT) of $(RT_ARITH_COUNT) cases match)
+
+# Every significand once, outside the aggregate target because of its file size
+test-rt-arith-rcp-sweep: $(RT_ARITH_BUILD)/rcp_sweep.hex
+	$(call sim_test,rt-arith-rcp-sweep,$(RT_ARITH_DIR)/rcp.f,tb_rt_rcp,$(SEED),+vectors=$< +gap_percent=0 +watchdog=10000000,rt-rcp: 8388608 of 8388608 cases match)
 
 test-rt-arith-box: $(RT_ARITH_BUILD)/box.hex
 	$(call sim_test,rt-arith-box,$(RT_ARITH_DIR)/box_core.f,tb_rt_box_core,$(SEED),+vectors=$<,rt-box-core: $(RT_ARITH_COUNT) of $(RT_ARITH_COUNT) cases match)

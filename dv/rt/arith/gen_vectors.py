@@ -182,6 +182,47 @@ def gen_rcp(args):
     return 0
 
 
+def sweep_share(job):
+    """Reciprocal lines of every significand in [low, high), computed on integers."""
+    low, high = job
+    lines = []
+    for fraction in range(low, high):
+        m = fraction | (1 << 23)
+        q, r = divmod(1 << 47, m)
+        if 2 * r > m or (2 * r == m and (q & 1)):
+            q += 1
+        if q >= 1 << 24:
+            ext = 0
+        else:
+            ext = (0xFFF << 23) | (q & 0x7FFFFF)
+        lines.append(f"{(127 << 23) | fraction:08x} {ext:010x}")
+    return lines
+
+
+def gen_rcp_sweep(args):
+    """Every significand of [1, 2), so that every entry of a reciprocal table is reached.
+
+    The expected values come from an integer division of 2^47, and a sample is
+    compared with the exact model before the file is written.
+    """
+    total = 1 << 23
+    shares = [(total * i // 8, total * (i + 1) // 8) for i in range(8)]
+    parts = run_chunks(sweep_share, shares, args.jobs)
+    rng = random.Random(args.seed)
+    for part in parts:
+        for line in rng.sample(part, 500):
+            bits, ext = (int(word, 16) for word in line.split())
+            if ra.rcp_bits(bits) != ext:
+                print(f"rcp-sweep: the integer division and the model differ on {bits:08x}")
+                return 1
+    with open(args.out, "w") as out:
+        out.write(f"# rcp sweep of every significand in [1, 2)\n# cases {total}\n")
+        for part in parts:
+            out.write("\n".join(part) + "\n")
+    print(f"rcp-sweep: {total} cases written to {args.out}")
+    return 0
+
+
 # ============================================================================
 # Box cases
 # ============================================================================
@@ -1227,8 +1268,8 @@ def gen_tri_rate(args):
 
 def main():
     parser = argparse.ArgumentParser(description="Traversal arithmetic test vectors")
-    parser.add_argument("command", choices=("rcp", "box", "box-touch", "tri", "watertight",
-                                            "box-rate", "tri-rate"))
+    parser.add_argument("command", choices=("rcp", "rcp-sweep", "box", "box-touch", "tri",
+                                            "watertight", "box-rate", "tri-rate"))
     parser.add_argument("--count", type=int, default=100000)
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--jobs", type=int, default=2, choices=(1, 2))
@@ -1240,7 +1281,7 @@ def main():
     args = parser.parse_args()
 
     start = time.time()
-    command = {"rcp": gen_rcp, "box": gen_box, "box-touch": gen_box, "tri": gen_tri,
+    command = {"rcp": gen_rcp, "rcp-sweep": gen_rcp_sweep, "box": gen_box, "box-touch": gen_box, "tri": gen_tri,
                "watertight": gen_watertight, "box-rate": gen_box_rate, "tri-rate": gen_tri_rate}
     status = command[args.command](args)
     print(f"{args.command}: generated in {time.time() - start:.1f} s")

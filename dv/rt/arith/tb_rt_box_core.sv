@@ -12,7 +12,7 @@ module tb_rt_box_core;
   localparam int unsigned ResetCycles = 4;
   localparam int unsigned MaxReports = 20;
   localparam int unsigned MaxKinds = 32;
-  localparam longint WatchdogCycles = 1_000_000;
+  localparam longint DefaultWatchdog = 1_000_000;
 
   typedef struct {
     int unsigned    kind;
@@ -137,6 +137,7 @@ module tb_rt_box_core;
   int unsigned gap_percent;
   bit          require_touched;
   bit          running;
+  longint      watchdog_cycles;
   int unsigned kind_cases[MaxKinds];
   int unsigned kind_touched[MaxKinds];
   int unsigned kind_hits[MaxKinds];
@@ -196,7 +197,7 @@ module tb_rt_box_core;
   always @(posedge clk) begin
     if (running) begin
       cycle = cycle + 1;
-      if (cycle > WatchdogCycles) begin
+      if (cycle > watchdog_cycles) begin
         $fatal(1, "rt-box-core: watchdog after %0d cycles", cycle);
       end
 
@@ -232,6 +233,9 @@ module tb_rt_box_core;
     bit          kinds_ok;
     if (!$value$plusargs("vectors=%s", path)) begin
       $fatal(1, "rt-box-core: no +vectors= file");
+    end
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) begin
+      watchdog_cycles = DefaultWatchdog;
     end
     if (!$value$plusargs("gap_percent=%d", gap_percent)) begin
       gap_percent = 2;

@@ -10,7 +10,7 @@ module tb_rt_rcp;
   localparam int unsigned HalfPeriod = 5;
   localparam int unsigned ResetCycles = 4;
   localparam int unsigned MaxReports = 20;
-  localparam longint WatchdogCycles = 1_000_000;
+  localparam longint DefaultWatchdog = 1_000_000;
 
   typedef struct {
     fp_word_t operand;
@@ -103,6 +103,7 @@ module tb_rt_rcp;
   int unsigned mismatched;
   int unsigned gap_percent;
   bit          running;
+  longint      watchdog_cycles;
 
   function automatic void report(input string text);
     mismatched++;
@@ -116,7 +117,7 @@ module tb_rt_rcp;
     vector_t vector;
     if (running) begin
       cycle = cycle + 1;
-      if (cycle > WatchdogCycles) begin
+      if (cycle > watchdog_cycles) begin
         $fatal(1, "rt-rcp: watchdog after %0d cycles", cycle);
       end
 
@@ -156,6 +157,9 @@ module tb_rt_rcp;
     string path;
     if (!$value$plusargs("vectors=%s", path)) begin
       $fatal(1, "rt-rcp: no +vectors= file");
+    end
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) begin
+      watchdog_cycles = DefaultWatchdog;
     end
     if (!$value$plusargs("gap_percent=%d", gap_percent)) begin
       gap_percent = 2;

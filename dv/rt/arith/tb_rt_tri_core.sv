@@ -13,7 +13,7 @@ module tb_rt_tri_core;
   localparam int unsigned MaxReports = 20;
   localparam int unsigned MaxKinds = 32;
   localparam int unsigned PhaseCycles = 1000;
-  localparam longint WatchdogCycles = 2_000_000;
+  localparam longint DefaultWatchdog = 2_000_000;
 
   typedef struct {
     int unsigned    kind;
@@ -189,6 +189,7 @@ module tb_rt_tri_core;
   int unsigned gap_percent;
   bit          watertight;
   bit          running;
+  longint      watchdog_cycles;
   int unsigned kind_cases[MaxKinds];
   int unsigned kind_hits[MaxKinds];
   int unsigned kind_errors[MaxKinds];
@@ -272,7 +273,7 @@ module tb_rt_tri_core;
     int unsigned index;
     if (running) begin
       cycle = cycle + 1;
-      if (cycle > WatchdogCycles) begin
+      if (cycle > watchdog_cycles) begin
         $fatal(1, "rt-tri-core: watchdog after %0d cycles", cycle);
       end
 
@@ -365,6 +366,9 @@ module tb_rt_tri_core;
     int unsigned group;
     if (!$value$plusargs("vectors=%s", path)) begin
       $fatal(1, "rt-tri-core: no +vectors= file");
+    end
+    if (!$value$plusargs("watchdog=%d", watchdog_cycles)) begin
+      watchdog_cycles = DefaultWatchdog;
     end
     if (!$value$plusargs("gap_percent=%d", gap_percent)) begin
       gap_percent = 2;
