@@ -313,12 +313,12 @@ package ttc_rt_pkg;
   // ==========================================================================
 
   // The core runs translate, shear and edge stages, then the longer of the T
-  // chain and the det and bounds chain, and a compare. The pipeline adds the
-  // ray data read.
+  // chain (with a register before its product) and the det and bounds chain,
+  // and a compare. The pipeline adds the ray data read.
   localparam int unsigned TriCoreLatency =
       ExtAddLatency + ((Dot2Latency > ExtMulLatency) ? Dot2Latency : ExtMulLatency) + Dot2Latency
-      + ((2 * Dot2Latency > 2 * ExtAddLatency + ExtMulLatency) ? 2 * Dot2Latency
-                                                               : 2 * ExtAddLatency + ExtMulLatency)
+      + ((2 * Dot2Latency + 1 > 2 * ExtAddLatency + ExtMulLatency) ? 2 * Dot2Latency + 1
+                                                                   : 2 * ExtAddLatency + ExtMulLatency)
       + 1;
   localparam int unsigned TriLatency = TriCoreLatency + 1;
 

@@ -31,36 +31,44 @@ module ttc_rt_tri_core
   // Positions are cycles after valid_i. Both beat kinds share the translate,
   // shear and edge stages. The tail only carries second beats.
   // verilog_format: off
-  localparam int unsigned AddLatency   = ExtAddLatency;
-  localparam int unsigned MulLatency   = ExtMulLatency;
-  localparam int unsigned DotLatency   = Dot2Latency;
-  localparam int unsigned ShearLatency = (DotLatency > MulLatency) ? DotLatency : MulLatency;
-  localparam int unsigned PosShear     = AddLatency;
-  localparam int unsigned PosEdge      = PosShear + ShearLatency;
-  localparam int unsigned PosTail      = PosEdge + DotLatency;
-  localparam int unsigned PosDet       = PosTail + 2 * AddLatency;
-  localparam int unsigned PosDistance  = PosTail + 2 * DotLatency;
-  localparam int unsigned PosBound     = PosDet + MulLatency;
-  localparam int unsigned PosCompare   = (PosDistance > PosBound) ? PosDistance : PosBound;
-  localparam int unsigned Latency      = PosCompare + 1;
+  localparam int unsigned AddLatency    = ExtAddLatency;
+  localparam int unsigned MulLatency    = ExtMulLatency;
+  localparam int unsigned DotLatency    = Dot2Latency;
+  localparam int unsigned ShearLatency  = (DotLatency > MulLatency) ? DotLatency : MulLatency;
+  localparam int unsigned PosShear      = AddLatency;
+  localparam int unsigned PosEdge       = PosShear + ShearLatency;
+  localparam int unsigned PosTail       = PosEdge + DotLatency;
+  localparam int unsigned PosDet        = PosTail + 2 * AddLatency;
+  localparam int unsigned PosProduct    = PosTail + 1;
+  localparam int unsigned PosDistance   = PosProduct + 2 * DotLatency;
+  localparam int unsigned PosBound      = PosDet + MulLatency;
+  localparam int unsigned PosCompare    = (PosDistance > PosBound) ? PosDistance : PosBound;
+  localparam int unsigned Latency       = PosCompare + 1;
 
-  localparam int unsigned WidthWait    = (DotLatency > AddLatency) ? DotLatency : AddLatency;
-  localparam int unsigned DistanceWait = PosCompare - PosDistance;
-  localparam int unsigned BoundWait    = PosCompare - PosBound;
-  localparam int unsigned ShearWait    = ShearLatency - DotLatency;
-  localparam int unsigned ScaleWait    = ShearLatency - MulLatency;
+  localparam int unsigned DistanceStart = PosProduct + DotLatency - PosTail;
+  localparam int unsigned WidthWait     = (DistanceStart > AddLatency) ? DistanceStart : AddLatency;
+  localparam int unsigned DistanceWait  = PosCompare - PosDistance;
+  localparam int unsigned BoundWait     = PosCompare - PosBound;
+  localparam int unsigned ShearWait     = ShearLatency - DotLatency;
+  localparam int unsigned ScaleWait     = ShearLatency - MulLatency;
 
-  localparam int unsigned NumTranslate = 8;
-  localparam int unsigned NumShear     = 4;
-  localparam int unsigned NumScale     = 2;
-  localparam int unsigned NumEdge      = 2;
-  localparam int unsigned NumNear      = 7;
-  localparam int unsigned SrcTranslate = 0;
-  localparam int unsigned SrcSavedX    = 3;
-  localparam int unsigned SrcSavedY    = 4;
-  localparam int unsigned SrcForwardX  = 5;
-  localparam int unsigned SrcForwardY  = 6;
-  localparam int unsigned ExpLsb       = FracBits;
+  localparam int unsigned NumTranslate  = 8;
+  localparam int unsigned NumShear      = 4;
+  localparam int unsigned NumScale      = 2;
+  localparam int unsigned NumEdge       = 2;
+  localparam int unsigned ExpLsb        = FracBits;
+
+  // Operand sources of the third and fourth shear units and the edge units
+  localparam int unsigned NumFar        = 8;
+  localparam int unsigned SrcTranslateZ = 3;
+  localparam int unsigned SrcSavedX     = 4;
+  localparam int unsigned SrcSavedY     = 5;
+  localparam int unsigned SrcForwardX   = 6;
+  localparam int unsigned SrcForwardY   = 7;
+  localparam int unsigned NumEdgeSource = 3;
+  localparam int unsigned SrcSheared    = 0;
+  localparam int unsigned SrcSaved      = 1;
+  localparam int unsigned SrcForward    = 2;
   // verilog_format: on
 
   // No flag, zero exponent and zero fraction encode 1.0
@@ -272,14 +280,14 @@ module ttc_rt_tri_core
   // Shear
   // ==========================================================================
 
-  // The first two shear units and the first scale take A for a first beat
-  // and C for a second beat. The others take B and idle on second beats.
-  // Their operand muxes are set one cycle ahead from the beat kind, the axes
-  // and the forward, so that only an AND-OR of registered one-hot selects
-  // sits in front of the multipliers.
+  // The first two shear units and the first scale take A and idle on second
+  // beats. The others take B for a first beat and C for a second. Their
+  // operand muxes are set one cycle ahead from the beat kind, the axes and
+  // the forward, so that only an AND-OR of registered one-hot selects sits in
+  // front of the multipliers.
   typedef logic [$bits(fp_ext_t)-1:0] ext_bits_t;
-  typedef logic [NumNear-1:0] near_select_t;
-  typedef logic [2:0] far_select_t;
+  typedef logic [2:0] near_select_t;
+  typedef logic [NumFar-1:0] far_select_t;
 
   rt_axis_e     [2:0] select_axes;
   logic               select_second;
@@ -294,20 +302,20 @@ module ttc_rt_tri_core
 
   always_comb begin
     for (int unsigned r = 0; r < 3; r++) begin
-      far_select_d[r]  = far_select_t'(1) << select_axes[r];
-      near_select_d[r] = '0;
+      near_select_d[r] = near_select_t'(1) << select_axes[r];
+      far_select_d[r]  = '0;
       if (!select_second) begin
-        near_select_d[r] = near_select_t'(1) << select_axes[r];
+        far_select_d[r] = far_select_t'(1) << select_axes[r];
       end else if (select_axes[r] == AxisZ) begin
-        near_select_d[r][SrcTranslate] = 1'b1;
+        far_select_d[r][SrcTranslateZ] = 1'b1;
       end else if (select_axes[r] == AxisX && translate_forward) begin
-        near_select_d[r][SrcForwardX] = 1'b1;
+        far_select_d[r][SrcForwardX] = 1'b1;
       end else if (select_axes[r] == AxisX) begin
-        near_select_d[r][SrcSavedX] = 1'b1;
+        far_select_d[r][SrcSavedX] = 1'b1;
       end else if (translate_forward) begin
-        near_select_d[r][SrcForwardY] = 1'b1;
+        far_select_d[r][SrcForwardY] = 1'b1;
       end else begin
-        near_select_d[r][SrcSavedY] = 1'b1;
+        far_select_d[r][SrcSavedY] = 1'b1;
       end
     end
   end
@@ -323,33 +331,35 @@ module ttc_rt_tri_core
   end
 
   // Operands by role: kx, ky, kz
-  ext_bits_t [NumNear-1:0] near_source;
-  ext_bits_t [2:0]         far_source;
-  fp_ext_t   [2:0]         near;
-  fp_ext_t   [2:0]         far;
+  ext_bits_t [2:0]        near_source;
+  ext_bits_t [NumFar-1:0] far_source;
+  fp_ext_t   [2:0]        near;
+  fp_ext_t   [2:0]        far;
 
-  assign near_source = {
+  assign near_source = {translate_value[2], translate_value[1], translate_value[0]};
+
+  assign far_source = {
     translate_forward_row_q.y,
     translate_forward_row_q.x,
     translate_ram_row.y,
     translate_ram_row.x,
-    translate_value[2],
-    translate_value[1],
-    translate_value[0]
+    translate_value[0],
+    translate_value[5],
+    translate_value[4],
+    translate_value[3]
   };
-
-  assign far_source = {translate_value[5], translate_value[4], translate_value[3]};
 
   always_comb begin
     for (int unsigned r = 0; r < 3; r++) begin
       ext_bits_t near_bits;
       ext_bits_t far_bits;
+
       near_bits = '0;
       far_bits  = '0;
-      for (int unsigned s = 0; s < NumNear; s++) begin
+      for (int unsigned s = 0; s < 3; s++) begin
         near_bits |= {$bits(fp_ext_t) {near_select_q[r][s]}} & near_source[s];
       end
-      for (int unsigned s = 0; s < 3; s++) begin
+      for (int unsigned s = 0; s < NumFar; s++) begin
         far_bits |= {$bits(fp_ext_t) {far_select_q[r][s]}} & far_source[s];
       end
       near[r] = fp_ext_t'(near_bits);
@@ -385,7 +395,7 @@ module ttc_rt_tri_core
   assign shear_c = {far[1], far[0], near[1], near[0]};
 
   for (genvar i = 0; i < NumShear; i++) begin : g_shear
-    assign shear_valid[i] = valid_q[PosShear] && (i < 2 || !shear_second);
+    assign shear_valid[i] = valid_q[PosShear] && (i >= 2 || !shear_second);
 
     ttc_fp_dot2 u_shear (
       .clk_i   (clk_i),
@@ -409,7 +419,7 @@ module ttc_rt_tri_core
   assign scale_b = {far[2], near[2]};
 
   for (genvar i = 0; i < NumScale; i++) begin : g_scale
-    assign scale_valid[i] = valid_q[PosShear] && (i == 0 || !shear_second);
+    assign scale_valid[i] = valid_q[PosShear] && (i == 1 || !shear_second);
 
     ttc_fp_ext_mul u_scale (
       .clk_i   (clk_i),
@@ -460,10 +470,8 @@ module ttc_rt_tri_core
   logic       shear_rd;
   logic       shear_wr;
   logic       shear_forward;
-  logic       shear_forward_q;
   shear_row_t shear_forward_row_q;
   shear_row_t shear_ram_row;
-  shear_row_t shear_saved;
 
   assign shear_wr      = first_q[PosEdge];
   assign shear_rd      = tail_q[PosEdge-1];
@@ -483,28 +491,53 @@ module ttc_rt_tri_core
     .wr_data_i (shear_row)
   );
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      shear_forward_q <= 1'b0;
-    end else if (shear_rd) begin
-      shear_forward_q <= shear_forward;
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (shear_forward) begin
       shear_forward_row_q <= shear_row;
     end
   end
 
-  assign shear_saved = shear_forward_q ? shear_forward_row_q : shear_ram_row;
-
   // ==========================================================================
   // Edge functions
   // ==========================================================================
 
   // The first unit gives W on a first beat and U on a second, the second
-  // unit gives V. Each is a difference of two products rounded once.
+  // unit gives V. Each is a difference of two products rounded once. The
+  // saved operands of a second beat come from the RAM or the forward, picked
+  // by a select set one cycle ahead as in the shear stage.
+  typedef logic [NumEdgeSource-1:0] edge_select_t;
+
+  edge_select_t edge_select_d;
+  edge_select_t edge_select_q;
+
+  always_comb begin
+    edge_select_d = '0;
+    if (!second_q[PosEdge-1]) begin
+      edge_select_d[SrcSheared] = 1'b1;
+    end else if (shear_forward) begin
+      edge_select_d[SrcForward] = 1'b1;
+    end else begin
+      edge_select_d[SrcSaved] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      edge_select_q <= '0;
+    end else if (valid_q[PosEdge-1]) begin
+      edge_select_q <= edge_select_d;
+    end
+  end
+
+  function automatic fp_ext_t edge_pick(edge_select_t select, fp_ext_t sheared_value,
+                                        fp_ext_t saved_value, fp_ext_t forward_value);
+    ext_bits_t bits;
+    bits = ({$bits(fp_ext_t) {select[SrcSheared]}} & sheared_value) |
+      ({$bits(fp_ext_t) {select[SrcSaved]}} & saved_value) |
+      ({$bits(fp_ext_t) {select[SrcForward]}} & forward_value);
+    return fp_ext_t'(bits);
+  endfunction
+
   logic                  edge_second;
   logic    [NumEdge-1:0] edge_valid;
   logic    [NumEdge-1:0] edge_done;
@@ -516,23 +549,19 @@ module ttc_rt_tri_core
 
   assign edge_second = second_q[PosEdge];
 
-  always_comb begin
-    if (edge_second) begin
-      edge_a[0] = sheared[0];
-      edge_b[0] = shear_saved.by;
-      edge_c[0] = fp_ext_neg(sheared[1]);
-      edge_d[0] = shear_saved.bx;
-    end else begin
-      edge_a[0] = sheared[2];
-      edge_b[0] = sheared[1];
-      edge_c[0] = fp_ext_neg(sheared[3]);
-      edge_d[0] = sheared[0];
-    end
-    edge_a[1] = shear_saved.ax;
-    edge_b[1] = sheared[1];
-    edge_c[1] = fp_ext_neg(shear_saved.ay);
-    edge_d[1] = sheared[0];
-  end
+  // W = Bx Ay - By Ax, U = Cx By - Cy Bx and V = Ax Cy - Ay Cx, where the
+  // third and fourth shear units hold Bx and By, or Cx and Cy
+  assign edge_a[0] = sheared[2];
+  assign edge_b[0] = edge_pick(edge_select_q, sheared[1], shear_ram_row.by, shear_forward_row_q.by);
+  assign edge_c[0] = fp_ext_neg(sheared[3]);
+  assign edge_d[0] = edge_pick(edge_select_q, sheared[0], shear_ram_row.bx, shear_forward_row_q.bx);
+
+  assign edge_a[1] = edge_pick(edge_select_q, fp_ext_t'('0), shear_ram_row.ax, shear_forward_row_q.ax);
+  assign edge_b[1] = sheared[3];
+  assign edge_c[1] = fp_ext_neg(
+      edge_pick(edge_select_q, fp_ext_t'('0), shear_ram_row.ay, shear_forward_row_q.ay)
+  );
+  assign edge_d[1] = sheared[2];
 
   for (genvar i = 0; i < NumEdge; i++) begin : g_edge
     assign edge_valid[i] = valid_q[PosEdge] && (i == 0 || edge_second);
@@ -633,7 +662,7 @@ module ttc_rt_tri_core
   assign edge_u    = edge_value[0];
   assign edge_v    = edge_value[1];
   assign edge_w    = edge_saved.w;
-  assign scaled_cz = scaled_q[DotLatency][0];
+  assign scaled_cz = scaled_q[DotLatency][1];
 
   fp_ext_t [2:0] edges;
 
@@ -667,21 +696,42 @@ module ttc_rt_tri_core
     .value_o (sum_value)
   );
 
+  // The product operands wait a cycle in registers, which keeps the RAM read
+  // and the forward mux off the multipliers. The T chain has that cycle to
+  // spare against the det and bounds chain at the present latencies.
+  typedef struct packed {
+    fp_ext_t u;
+    fp_ext_t v;
+    fp_ext_t az;
+    fp_ext_t bz;
+  } product_operands_t;
+
+  product_operands_t product_q;
+
+  always_ff @(posedge clk_i) begin
+    if (tail_q[PosTail]) begin
+      product_q.u  <= edge_u;
+      product_q.v  <= edge_v;
+      product_q.az <= edge_saved.az;
+      product_q.bz <= edge_saved.bz;
+    end
+  end
+
   ttc_fp_dot2 u_product (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .valid_i (tail_q[PosTail]),
-    .a_i     (edge_u),
-    .b_i     (edge_saved.az),
-    .c_i     (edge_v),
-    .d_i     (edge_saved.bz),
+    .valid_i (tail_q[PosProduct]),
+    .a_i     (product_q.u),
+    .b_i     (product_q.az),
+    .c_i     (product_q.v),
+    .d_i     (product_q.bz),
     .valid_o (product_done),
     .value_o (product_value)
   );
 
   // W and Cz wait for the first sums
   fp_ext_t w_q  [WidthWait+1];
-  fp_ext_t cz_q [DotLatency+1];
+  fp_ext_t cz_q [DistanceStart+1];
 
   assign w_q[0]  = edge_w;
   assign cz_q[0] = scaled_cz;
@@ -694,7 +744,7 @@ module ttc_rt_tri_core
     end
   end
 
-  for (genvar p = 0; p < DotLatency; p++) begin : g_cz
+  for (genvar p = 0; p < DistanceStart; p++) begin : g_cz
     always_ff @(posedge clk_i) begin
       if (tail_q[PosTail+p]) begin
         cz_q[p+1] <= cz_q[p];
@@ -721,9 +771,9 @@ module ttc_rt_tri_core
   ttc_fp_dot2 u_distance (
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
-    .valid_i (tail_q[PosTail+DotLatency]),
-    .a_i     (w_q[DotLatency]),
-    .b_i     (cz_q[DotLatency]),
+    .valid_i (tail_q[PosTail+DistanceStart]),
+    .a_i     (w_q[DistanceStart]),
+    .b_i     (cz_q[DistanceStart]),
     .c_i     (product_value),
     .d_i     (ExtOne),
     .valid_o (distance_done),
@@ -874,14 +924,14 @@ module ttc_rt_tri_core
     translate_done == {{(NumTranslate-1){first_q[PosShear]}}, valid_q[PosShear]});
 
   a_shear_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    shear_done == {{2{first_q[PosShear+DotLatency]}}, {2{valid_q[PosShear+DotLatency]}}}
-    && scale_done == {first_q[PosShear+MulLatency], valid_q[PosShear+MulLatency]});
+    shear_done == {{2{valid_q[PosShear+DotLatency]}}, {2{first_q[PosShear+DotLatency]}}}
+    && scale_done == {valid_q[PosShear+MulLatency], first_q[PosShear+MulLatency]});
 
   a_edge_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
     edge_done == {tail_q[PosTail], valid_q[PosTail]});
 
   a_tail_latency : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    sum_done == tail_q[PosTail+AddLatency] && product_done == tail_q[PosTail+DotLatency]
+    sum_done == tail_q[PosTail+AddLatency] && product_done == tail_q[PosProduct+DotLatency]
     && det_done == tail_q[PosDet] && distance_done == tail_q[PosDistance]
     && bound_done == {2{tail_q[PosBound]}});
 
@@ -898,6 +948,9 @@ module ttc_rt_tri_core
     valid_q[PosShear] |-> $onehot(near_select_q[0]) && $onehot(near_select_q[1])
       && $onehot(near_select_q[2]) && $onehot(far_select_q[0]) && $onehot(far_select_q[1])
       && $onehot(far_select_q[2]));
+
+  a_edge_select_onehot : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    valid_q[PosEdge] |-> $onehot(edge_select_q));
 
   a_forward_held : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !translate_forward && !shear_forward && !edge_forward
