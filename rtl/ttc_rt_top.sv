@@ -407,6 +407,10 @@ module ttc_rt_top
   a_fetch_busy : assert property (@(posedge clk_i) disable iff (!rst_n)
     (!root_valid || busy[root.slot]) && (!next_valid || busy[next.slot]));
 
+  // One burst per slot: a fetch is queued only for a quiet slot
+  a_one_burst : assert property (@(posedge clk_i) disable iff (!rst_n)
+    (!root_valid || quiet[root.slot]) && (!next_valid || quiet[next.slot]));
+
   a_end_busy : assert property (@(posedge clk_i) disable iff (!rst_n)
     (!intake_end_valid || busy[intake_end.slot] || alloc_valid)
       && (!trav_end_valid || busy[trav_end.slot]));
