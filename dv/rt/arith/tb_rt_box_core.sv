@@ -276,7 +276,7 @@ module tb_rt_box_core;
       $display("rt-box-core: %0d of %0d cases match, %0d touched boxes, 0 rejected", matched,
                vectors.size(), touched_total);
     end else begin
-      $error("rt-box-core: %0d of %0d cases match, %0d mismatches, %0d of %0d touched boxes rejected",
+      $error("rt-box-core: %0d of %0d cases match, %0d mismatches, %0d of %0d touched rejected",
              matched, vectors.size(), mismatched, rejected, touched_total);
     end
     $finish;

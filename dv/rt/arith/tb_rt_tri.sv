@@ -283,7 +283,7 @@ module tb_rt_tri;
     span = last_cycle - first_cycle - TriLatency;
     $display("rt-tri-rate: %0d beats in %0d cycles, %0d results in %0d cycles, %0d ray reads",
              beats.size(), beats.size(), results, span, reads);
-    $display("rt-tri-rate: %0d second beats of different slots in consecutive cycles, %0d hits checked",
+    $display("rt-tri-rate: %0d second beats after one of another slot, %0d hits checked",
              back_to_back_seconds, hits_checked);
     if (results == beats.size() && mismatched == 0 && span == beats.size()
         && back_to_back_seconds != 0) begin

@@ -80,7 +80,6 @@ module tb_rt_tri_core;
     logic [31:0] words[20];
     logic [38:0] shear[3];
     vector_t     vector;
-
     fd = $fopen(path, "r");
     if (fd == 0) begin
       $fatal(1, "rt-tri-core: cannot open vector file %s", path);
@@ -103,11 +102,11 @@ module tb_rt_tri_core;
         void'($sscanf(line, "# groups %d", declared_groups));
         continue;
       end
-      status = $sscanf(line, {"%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h",
-                              " %h %h"}, words[0], words[1], words[2], words[3], words[4],
-                       words[5], words[6], words[7], shear[0], shear[1], shear[2], words[8],
-                       words[9], words[10], words[11], words[12], words[13], words[14],
-                       words[15], words[16], words[17], words[18], words[19]);
+      status = $sscanf(
+          line, "%h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h %h", words[0],
+          words[1], words[2], words[3], words[4], words[5], words[6], words[7], shear[0], shear[1],
+          shear[2], words[8], words[9], words[10], words[11], words[12], words[13], words[14],
+          words[15], words[16], words[17], words[18], words[19]);
       if (status != 23 || words[0] >= kind_count || words[5] > 2 || words[6] > 2
           || words[7] > 2) begin
         $fatal(1, "rt-tri-core: cannot parse line %0d of %s", line_number, path);
