@@ -19,7 +19,10 @@ module ttc_fp_rcp
 
   // verilog_format: off
   localparam int unsigned SquareWidth  = 2 * RcpOffsetBits - RcpSquareDrop;
-  localparam int unsigned LinearWidth  = RcpC1Width + RcpOffsetBits - RcpC1Shift;
+  localparam int unsigned SplitBits    = RcpOffsetBits / 2;
+  localparam int unsigned LinearWidth  = RcpC1Width + RcpOffsetBits;
+  localparam int unsigned HighWidth    = RcpC1Width + RcpOffsetBits - SplitBits;
+  localparam int unsigned LowWidth     = RcpC1Width + SplitBits;
   localparam int unsigned QuadWidth    = RcpC2Width + SquareWidth - RcpC2Shift;
   localparam int unsigned CheckWidth   = SigWidth + 3;
   // verilog_format: on
@@ -51,7 +54,8 @@ module ttc_fp_rcp
 
   typedef struct packed {
     logic [RcpC0Width-1:0]  c0;
-    logic [LinearWidth-1:0] linear;
+    logic [HighWidth-1:0]   linear_high;
+    logic [LowWidth-1:0]    linear_low;
     logic [QuadWidth-1:0]   quad;
   } stage2_t;
 
@@ -149,17 +153,18 @@ module ttc_fp_rcp
   // Stage 2: linear and quadratic terms
   // ==========================================================================
 
-  logic [RcpC1Width+RcpOffsetBits-1:0] linear_full;
-  logic [RcpC2Width+SquareWidth-1:0]   quad_full;
+  // The linear term is left as two partial products, summed with the others
+  // in the next stage
+  logic [RcpC2Width+SquareWidth-1:0] quad_full;
 
-  assign linear_full = stage1_q.c1 * stage1_q.offset;
-  assign quad_full   = stage1_q.c2 * stage1_q.square;
+  assign quad_full = stage1_q.c2 * stage1_q.square;
 
   always_comb begin
-    stage2_d        = '0;
-    stage2_d.c0     = stage1_q.c0;
-    stage2_d.linear = LinearWidth'(linear_full >> RcpC1Shift);
-    stage2_d.quad   = QuadWidth'(quad_full >> RcpC2Shift);
+    stage2_d             = '0;
+    stage2_d.c0          = stage1_q.c0;
+    stage2_d.linear_high = stage1_q.c1 * stage1_q.offset[RcpOffsetBits-1:SplitBits];
+    stage2_d.linear_low  = stage1_q.c1 * stage1_q.offset[SplitBits-1:0];
+    stage2_d.quad        = QuadWidth'(quad_full >> RcpC2Shift);
   end
 
   assign datapath_en2 = valid1_q && !control1_q.special;
@@ -179,9 +184,11 @@ module ttc_fp_rcp
 
   // The estimate is within 1/2 of 2^47 / S, so its integer part is the
   // rounded reciprocal or one below it.
-  logic [RcpC0Width-1:0] approx;
+  logic [LinearWidth-1:0] linear;
+  logic [RcpC0Width-1:0]  approx;
 
-  assign approx     = stage2_q.c0 - RcpC0Width'(stage2_q.linear) + RcpC0Width'(stage2_q.quad);
+  assign linear     = {stage2_q.linear_high, SplitBits'(0)} + LinearWidth'(stage2_q.linear_low);
+  assign approx     = stage2_q.c0 - RcpC0Width'(linear >> RcpC1Shift) + RcpC0Width'(stage2_q.quad);
   assign estimate_d = SigWidth'(approx >> RcpPointBits);
 
   assign datapath_en3 = valid2_q && !control2_q.special;
