@@ -62,9 +62,11 @@ module ttc_fp_ext_add
   logic     valid1_q;
   logic     valid2_q;
   logic     valid3_q;
+  logic     valid4_q;
   control_t control_d;
   control_t control1_q;
   control_t control2_q;
+  control_t control3_q;
   stage1_t  stage1_d;
   stage1_t  stage1_q;
   stage2_t  stage2_d;
@@ -214,7 +216,7 @@ module ttc_fp_ext_add
   end
 
   // ==========================================================================
-  // Stage 3: round
+  // Stages 3 and 4: normalize, then round
   // ==========================================================================
 
   fp_ext_t rounded;
@@ -223,7 +225,8 @@ module ttc_fp_ext_add
     .MagnitudeBits (FieldBits),
     .ShiftBits     (CountBits),
     .ExponentBits  (ExpBitsW),
-    .Extended      (1'b1)
+    .Extended      (1'b1),
+    .Pipelined     (1'b1)
   ) u_round (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -241,10 +244,17 @@ module ttc_fp_ext_add
   );
 
   assign datapath_en3 = valid2_q && !control2_q.special;
-  assign value_d      = control2_q.special ? control2_q.special_value : rounded;
 
   always_ff @(posedge clk_i) begin
     if (valid2_q) begin
+      control3_q <= control2_q;
+    end
+  end
+
+  assign value_d = control3_q.special ? control3_q.special_value : rounded;
+
+  always_ff @(posedge clk_i) begin
+    if (valid3_q) begin
       value_q <= value_d;
     end
   end
@@ -258,14 +268,16 @@ module ttc_fp_ext_add
       valid1_q <= 1'b0;
       valid2_q <= 1'b0;
       valid3_q <= 1'b0;
+      valid4_q <= 1'b0;
     end else begin
       valid1_q <= valid_i;
       valid2_q <= valid1_q;
       valid3_q <= valid2_q;
+      valid4_q <= valid3_q;
     end
   end
 
-  assign valid_o = valid3_q;
+  assign valid_o = valid4_q;
   assign value_o = value_q;
 
   // ==========================================================================
@@ -279,7 +291,7 @@ module ttc_fp_ext_add
     else $error("sum missing %0d cycles after its operands", ExtAddLatency);
 
   a_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !valid2_q |=> $stable(value_o))
+    !valid3_q |=> $stable(value_o))
     else $error("sum changed without an operation");
 
   a_known : assert property (@(posedge clk_i) disable iff (!rst_ni)

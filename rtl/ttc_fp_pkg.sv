@@ -159,7 +159,7 @@ package ttc_fp_pkg;
 
   // Latencies in cycles from valid_i to valid_o
   // verilog_format: off
-  localparam int unsigned ExtAddLatency = 3;
+  localparam int unsigned ExtAddLatency = 4;
   localparam int unsigned ExtMulLatency = 3;
   localparam int unsigned Dot2Latency   = 4;
   localparam int unsigned RcpLatency    = 5;

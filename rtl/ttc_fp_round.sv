@@ -11,9 +11,13 @@ module ttc_fp_round
   parameter int unsigned ExponentBits  = ExpWidth,
   // Extended packs an fp_ext_t with no range limit instead of a binary32 word
   parameter bit          Extended      = 1'b0,
+  // Pipelined registers the normalized field, loaded when valid_i is set, and
+  // rounds it in the next cycle. Only the extended form takes it.
+  parameter bit          Pipelined     = 1'b0,
   localparam int unsigned ValueBits    = Extended ? $bits(fp_ext_t) : FpWidth
 ) (
-  // Clock, reset and qualifier of the assertions only
+  // Clock, reset and qualifier of the assertions, and the register enable of
+  // the pipelined form
   input  logic                     clk_i,
   input  logic                     rst_ni,
   input  logic                     valid_i,
@@ -54,22 +58,54 @@ module ttc_fp_round
   // Round
   // ==========================================================================
 
-  logic [SigWidth-1:0]     significand;
-  logic                    guard;
-  logic                    sticky;
+  typedef struct packed {
+    logic [SigWidth-1:0]     significand;
+    logic                    guard;
+    logic                    sticky;
+    logic [ExponentBits-1:0] exponent;
+    logic                    sign;
+    logic                    zero;
+    fp_rm_e                  rm;
+  } round_t;
+
+  round_t round_d;
+  round_t round;
+
+  always_comb begin
+    round_d.significand = normal[MagnitudeBits-1-:SigWidth];
+    round_d.guard       = normal[GuardBit];
+    round_d.sticky      = sticky_i || |normal[GuardBit-1:0];
+    round_d.exponent    = exponent;
+    round_d.sign        = sign_i;
+    round_d.zero        = zero_i;
+    round_d.rm          = rm_i;
+  end
+
+  if (Pipelined) begin : g_pipelined
+    round_t round_q;
+
+    always_ff @(posedge clk_i) begin
+      if (valid_i) begin
+        round_q <= round_d;
+      end
+    end
+
+    assign round = round_q;
+  end else begin : g_direct
+    assign round = round_d;
+  end
+
   logic                    increment;
   logic [PackWidth-1:0]    packed_value;
   logic [ExponentBits-1:0] packed_exponent;
 
-  assign significand = normal[MagnitudeBits-1-:SigWidth];
-  assign guard       = normal[GuardBit];
-  assign sticky      = sticky_i || |normal[GuardBit-1:0];
-  assign increment   = rm_i == FP_RNE && guard && (sticky || significand[0]);
+  assign increment = round.rm == FP_RNE && round.guard
+                  && (round.sticky || round.significand[0]);
 
   // A significand without its leading one packs as a subnormal, and a carry
   // out of the fraction moves into the exponent.
-  assign packed_value = {exponent - ExponentBits'(1), FracBits'(0)}
-                      + PackWidth'(significand)
+  assign packed_value = {round.exponent - ExponentBits'(1), FracBits'(0)}
+                      + PackWidth'(round.significand)
                       + PackWidth'(increment);
   assign packed_exponent = packed_value[PackWidth-1-:ExponentBits];
 
@@ -86,10 +122,10 @@ module ttc_fp_round
 
     always_comb begin
       value          = '0;
-      value.zero     = zero_i;
-      value.sign     = sign_i && !zero_i;
-      value.exponent = zero_i ? '0 : packed_exponent[ExtExpWidth-1:0];
-      value.fraction = zero_i ? '0 : packed_value[FracBits-1:0];
+      value.zero     = round.zero;
+      value.sign     = round.sign && !round.zero;
+      value.exponent = round.zero ? '0 : packed_exponent[ExtExpWidth-1:0];
+      value.fraction = round.zero ? '0 : packed_value[FracBits-1:0];
     end
 
     assign value_o = value;
@@ -103,14 +139,14 @@ module ttc_fp_round
     assign underflow = packed_exponent == '0;
 
     always_comb begin
-      value_o = {sign_i, packed_value[FpWidth-2:0]};
+      value_o = {round.sign, packed_value[FpWidth-2:0]};
       if (overflow) begin
-        value_o = {sign_i, (rm_i == FP_RTZ) ? MaxFinite[FpWidth-2:0] : PosInf[FpWidth-2:0]};
+        value_o = {round.sign, (round.rm == FP_RTZ) ? MaxFinite[FpWidth-2:0] : PosInf[FpWidth-2:0]};
       end
       if (underflow && ftz_i) begin
-        value_o = {sign_i, (FpWidth - 1)'(0)};
+        value_o = {round.sign, (FpWidth - 1)'(0)};
       end
-      if (zero_i) begin
+      if (round.zero) begin
         value_o = '0;
       end
     end
@@ -123,6 +159,11 @@ module ttc_fp_round
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  initial begin
+    assert (Extended || !Pipelined)
+    else $fatal(1, "ttc_fp_round: only the extended form is pipelined");
+  end
+
   a_normalized : assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_i |-> (zero_i || !correct_i
         || normal[MagnitudeBits-1]))
@@ -130,11 +171,29 @@ module ttc_fp_round
 
   if (Extended) begin : g_extended_checks
     // The traversal unit's operands keep every result in the extended range
+    logic                           round_valid;
     logic signed [ExponentBits-1:0] wide_exponent;
+
+    if (Pipelined) begin : g_round_valid
+      logic valid_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          valid_q <= 1'b0;
+        end else begin
+          valid_q <= valid_i;
+        end
+      end
+
+      assign round_valid = valid_q;
+    end else begin : g_round_valid_direct
+      assign round_valid = valid_i;
+    end
+
     assign wide_exponent = packed_exponent;
 
     a_range : assert property (@(posedge clk_i) disable iff (!rst_ni)
-        valid_i |-> (zero_i
+        round_valid |-> (round.zero
           || wide_exponent == ExponentBits'(signed'(packed_exponent[ExtExpWidth-1:0]))))
       else $error("extended exponent %0d out of range", wide_exponent);
   end else begin : g_binary32_checks
