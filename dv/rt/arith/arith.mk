@@ -63,7 +63,7 @@ $(RT_ARITH_BUILD)/tri_rate.txt: $(RT_ARITH_GEN) $(RT_ARITH_MODEL)
 
 $(RT_ARITH_BUILD)/tri_rate_small.txt: $(RT_ARITH_GEN) $(RT_ARITH_MODEL)
 	@mkdir -p $(dir $@)
-	$(PYTHON) $(RT_ARITH_GEN) tri-rate --count $(RT_ARITH_BEATS) --slots 4 --seed $(RT_ARITH_SEED) --out $@
+	$(PYTHON) $(RT_ARITH_GEN) tri-rate --count $(RT_ARITH_BEATS) --slots 4 --max-leaf 4 --seed $(RT_ARITH_SEED) --out $@
 
 # ============================================================================
 # Tests

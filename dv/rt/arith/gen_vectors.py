@@ -15,11 +15,9 @@ from multiprocessing import Pool
 import rt_arith as ra
 from rt_arith import Ray
 
-MASK32 = 0xFFFFFFFF
 SIGN = 0x80000000
 ONE = 0x3F800000
 TWO = 0x40000000
-QNAN = 0x7FC00000
 
 # ============================================================================
 # Binary32 values
@@ -40,7 +38,6 @@ SPECIALS = [
     0x7FC00000, 0xFFC00000, 0x7F800001, 0xFF800001, 0x7FFFFFFF, 0xFFFFFFFF, 0x7FA00000,
 ]
 FINITE_SPECIALS = [w for w in SPECIALS if (w & 0x7F800000) != 0x7F800000]
-NON_FINITE = [w for w in SPECIALS if (w & 0x7F800000) == 0x7F800000]
 
 SIGNIFICAND_WIDTHS = (0, 1, 2, 3, 5, 8, 12, 16, 23, 23, 23)
 
@@ -737,7 +734,7 @@ def exact_ray(rng, scale="mid"):
             return ray
 
 
-def triangle_about(rng, centre, size, hit_vertex=None):
+def triangle_about(rng, centre, size):
     vertices = []
     for _ in range(3):
         vertices.append(tuple(f32(centre[i] + size * Fraction(rng.randrange(-256, 256), 256))
@@ -1229,14 +1226,14 @@ def gen_tri_rate(args):
                 + [f"{w:08x}" for w in words] + [f"{int(hit)}"])))
         return out
 
-    # Leaves of 1 to 8 triangles per slot; beats of different slots interleave
+    # Leaves of 1 to max-leaf triangles per slot; beats of different slots interleave
     beats = []
     hits = 0
     while len(beats) < args.count:
         group = rng.sample(range(args.slots), rng.randint(1, min(8, args.slots)))
         streams = {}
         for slot in group:
-            count = rng.randint(1, 8)
+            count = rng.randint(1, args.max_leaf)
             streams[slot] = []
             for index in range(count):
                 vertices, hit = triangle(slot)
@@ -1275,6 +1272,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=2, choices=(1, 2))
     parser.add_argument("--shares", type=int, default=2)
     parser.add_argument("--slots", type=int, default=32)
+    parser.add_argument("--max-leaf", type=int, default=8, help="triangles per leaf, at most")
     parser.add_argument("--random-rays", type=int, default=100)
     parser.add_argument("--meshes", nargs="*", default=[])
     parser.add_argument("--out", required=True)

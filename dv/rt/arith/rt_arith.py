@@ -56,7 +56,6 @@ F32_NEG_INF = 0xFF800000
 F32_QNAN = 0x7FC00000
 F32_MAX = 0x7F7FFFFF
 F32_MIN_SUB = 0x00000001
-F32_MIN_NORMAL = 0x00800000
 
 # Extremes of the exponents that rnd produced, for the range check
 exponent_seen = [0, 0]
@@ -689,6 +688,9 @@ def self_check(count, seed):
         value = ext_decode(ext_encode(mul(a, b)))
         product = mul(a, b)
         checked["encode"] += 1
+        if not ext_valid(ext_encode(product)):
+            failures += 1
+            print(f"self-check encode rules {a_bits:08x} {b_bits:08x}")
         if not (value == product or (is_nan(value) and is_nan(product))):
             failures += 1
             print(f"self-check encode {a_bits:08x} {b_bits:08x}")
