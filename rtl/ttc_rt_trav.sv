@@ -651,6 +651,13 @@ module ttc_rt_trav
     end
   end
 
+  // The pick is one ready ray, the first at or above the pointer when there
+  // is one there
+  a_pick_fair : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    $onehot0(pick_onehot) && (pick_onehot & ~ready) == '0 && (pick_valid == (ready != '0))
+    && ((ready & above_q) == '0 || (pick_onehot & above_q) != '0)
+    && ((pick_onehot - slot_mask_t'(1)) & ready & above_q) == '0);
+
   a_step_one_place : assert property (@(posedge clk_i) disable iff (!rst_ni)
     in_step == (stage1_hit | stage2_hit) && (stage1_hit & stage2_hit) == '0);
 
