@@ -107,8 +107,8 @@ The units are listed in the following table.
 ==========================  ==================================================================
 Module                      Job
 ==========================  ==================================================================
-``ttc_lsu_pkg``             Configuration struct, encodings, port and internal structs, error
-                            kinds, counter indices, register map
+``ttc_lsu_pkg``             Configuration struct, shared result queue depth, encodings, port
+                            and internal structs, error kinds, counter indices, register map
 ``ttc_lsu_intake``          Intake stage, address adders, checks, routing, epoch counts,
                             pending fences and fence completions
 ``ttc_lsu_smem``            Shared pass queue, result queue and the two parts below
@@ -373,6 +373,9 @@ Outstanding entries                32             One request per cycle with a 2
 Gather slots                       16             One AR per cycle for word loads with a 24-cycle
                                                   memory
 Shared, global and AXI queues      4 each         Configuration value
+Shared result queue                4              ``ResultDepth`` of the package at every size.
+                                                  Covers the three cycles from a load's first
+                                                  pass to its result
 Epoch counts                       8 bits         Section 6
 =================================  =============  =================================================
 

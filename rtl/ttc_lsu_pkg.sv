@@ -120,6 +120,10 @@ package ttc_lsu_pkg;
   localparam int unsigned IdWidth         = $clog2(LsuCfg.NumEntries);
   localparam int unsigned SlotWidth       = $clog2(LsuCfg.NumSlots);
   localparam int unsigned EpochCountBits  = LsuCfg.EpochCountWidth;
+
+  // Shared result queue at every size. Four slots cover the three cycles from
+  // a load's first pass to its result, so one-pass loads run at one per cycle.
+  localparam int unsigned ResultDepth     = 4;
   // verilog_format: on
 
   typedef logic [WarpWidth-1:0]          lsu_warp_t;

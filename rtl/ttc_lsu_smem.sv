@@ -31,11 +31,7 @@ module ttc_lsu_smem
   output lsu_stat_t stat_o
 );
 
-  // Four slots cover the three cycles from a load's first pass to its
-  // result, so a stream of one-pass loads runs at one per cycle while the
-  // writeback takes a result every cycle.
   // verilog_format: off
-  localparam int unsigned ResultDepth = 4;
   localparam int unsigned CreditWidth = $clog2(ResultDepth + 1);
 
   typedef logic [CreditWidth-1:0] credit_t;

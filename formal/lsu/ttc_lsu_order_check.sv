@@ -54,8 +54,6 @@ module ttc_lsu_order_check
   localparam int unsigned NumSlots    = LsuCfg.NumSlots;
   localparam int unsigned SharedDepth = LsuCfg.SharedDepth;
   localparam int unsigned GlobalDepth = LsuCfg.GlobalDepth;
-  // The shared result queue of ttc_lsu_smem
-  localparam int unsigned ResultDepth = 4;
   localparam int unsigned NumPlaces   = 1 + SharedDepth + 3 + ResultDepth + GlobalDepth + 2
                                       + NumSlots + 1;
   localparam int unsigned LoadWidth   = $clog2(NumWarps * NumRegs + 1);

@@ -59,8 +59,6 @@ module ttc_lsu_progress_check
   localparam int unsigned SharedDepth = LsuCfg.SharedDepth;
   localparam int unsigned GlobalDepth = LsuCfg.GlobalDepth;
   localparam int unsigned AxiDepth    = LsuCfg.AxiDepth;
-  // The shared result queue of ttc_lsu_smem
-  localparam int unsigned ResultDepth = 4;
   localparam int unsigned MaxFences   = 3;
   localparam int unsigned TurnWidth   = 8;
   // verilog_format: on

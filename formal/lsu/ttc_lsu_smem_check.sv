@@ -8,10 +8,7 @@
 // of the instruction, apart from the registered lane relations of the loop.
 module ttc_lsu_smem_check
   import ttc_lsu_pkg::*;
-#(
-  // Result queue of ttc_lsu_smem
-  parameter int unsigned ResultDepth = 4
-) (
+(
   input logic                                 clk_i,
   input logic                                 rst_ni,
   // Result slots held by loads
