@@ -88,7 +88,9 @@ the cycle of the response handshake.
 =====  ==========  ========================  ===============================================
 Cycle  Stage       Unit                      Work
 =====  ==========  ========================  ===============================================
-r      Take        ``ttc_lsu_axi``           R or B registered
+r      Take        ``ttc_lsu_axi``,          R or B registered. The slot, lanes and warp of
+                   ``ttc_lsu_track``         the entry that an R names are read and
+                                             registered
 r+1    Lookup      ``ttc_lsu_track``         Entry found by ID. An R gives a beat to its
                                              gather slot and a B a count event, errors are
                                              raised and the entry is freed at the end of
@@ -201,7 +203,10 @@ This is a priority encoder followed by one N-input AND-OR, no deeper than the
 shared loop. The served mask and the leader's sector are registered for stage
 M. The store merge, which picks for each of the S bytes of the sector the
 highest served lane that writes it, is about as deep as the loop itself, so it
-is done in stage M, beside the hazard check, which needs only the sector.
+is done in stage M, beside the hazard check, which needs only the sector. The
+writers of each byte are reduced by a tree of pairs in which the higher lane
+wins, log2(N) levels deep. A scan down from the highest lane, N levels deep,
+missed the cycle at full size on its way into the AW queue.
 
 4.2 Hazard Check and Allocation
 -------------------------------
@@ -218,7 +223,8 @@ needed.
 
 An entry holds the kind, the sector, the warp, the epoch, the gather slot and
 the served lanes. An allocated read tells the gather unit that its slot has one
-more read to wait for. An allocated write raises its warp's epoch count by one.
+more read to wait for. An allocated write raises its warp's epoch count by one,
+through the event register of the intake (Section 6).
 
 A waiting request holds stage M and the loop behind it, so requests of later
 instructions cannot pass it. Stage M gives the completion of an instruction
@@ -237,9 +243,14 @@ when both have been taken. R and B are registered on arrival, and
 
 In the cycle after the handshake, ``ttc_lsu_track`` looks up the entry by ID.
 An R for an occupied read entry becomes a beat for the entry's gather slot,
-with the entry's lanes, the data and an error flag. A B for an occupied write
-entry lowers its warp's epoch count. Either response frees its entry at the end
-of that cycle. A response whose ID names a free entry, or an entry of the other
+with the entry's lanes, the data and an error flag. The slot, lanes and warp of
+the entry that an R names are read from the port's ID in the handshake cycle
+and registered, so the slot select of the gather unit starts from a register.
+The R then counts if its entry was an occupied read at the handshake and is
+still occupied at the lookup. The entry cannot change between the two cycles,
+because a busy entry is rewritten only after a response has freed it. A B for
+an occupied write entry lowers its warp's epoch count. Either response frees its
+entry at the end of that cycle. A response whose ID names a free entry, or an entry of the other
 kind, is dropped and raises a stray error. The freed entry is not forwarded to
 the hazard check, so a request waiting on it is allocated one cycle later, in
 the second cycle after the handshake.
@@ -290,9 +301,21 @@ cycle, and the count takes their net sum. A global store is counted once per
 sector write and keeps one more unit until the coalescer finishes it. B
 responses that arrive out of order therefore cannot complete a store early.
 
+The two events of stage M (sector write allocated and store finished) pass
+through one event register in the intake before they reach the counts, because
+they follow the hazard check and the allocation, which leave no time for the
+count adders in the same cycle. Both take the same register, so a store's own
+unit never leaves before its last sector write arrives. The B of a sector
+write is looked up at least three cycles after the write was allocated, by
+which time the allocation has reached the count.
+
 A fence leaving the intake stage sets its warp's pending bit, records the
 current epoch as the fence epoch and flips the current epoch. The fence is
-complete when the count of the fence epoch is zero. Complete fences are offered
+complete when the count of the fence epoch is zero, counting the events in the
+event register as if they had landed. Each of the two is at most one, so the
+test is that the count is zero and the two events cancel, or the count is one
+and only a finish waits. A fence therefore completes in the cycle it would
+without the register. Complete fences are offered
 to the writeback unit in round-robin order over the warps, and the pending bit
 clears when the writeback unit takes the fence. A fence of a warp whose pending
 bit is set waits in the intake stage. Two counts suffice because of this rule,

@@ -598,9 +598,10 @@ MISALIGNED and SHARED_RANGE are raised once per instruction that has at least
 one lane of that kind, with the instruction's warp. READ_RESP and WRITE_RESP
 carry the warp of the request that the response answers. STRAY_READ and
 STRAY_WRITE carry warp 0. Only bit 1 of RRESP and BRESP is looked at, so
-EXOKAY counts as OKAY. A stray response is looked up in the cycle after its
-handshake, so a testbench sends one only while no global request is in the
-unit.
+EXOKAY counts as OKAY. An R counts only if its ID names an outstanding read
+both in the cycle of its handshake and in the next, and a B only if its ID
+names an outstanding write in the cycle after its handshake, so a testbench
+sends a stray response only while no global request is in the unit.
 
 A load or store with an empty mask, or whose lanes all failed, is not an error
 in itself. It takes one empty pass or coalescer cycle. A load gets its

@@ -48,6 +48,7 @@ module ttc_lsu_coalesce
   typedef logic [NumPairs-1:0]   pair_mask_t;
   typedef logic [WordBytes-1:0]  byte_mask_t;
   typedef logic [WordSelect-1:0] word_select_t;
+  typedef logic [7:0]            byte_value_t;
   // verilog_format: on
 
   // Instruction as the loop and stage M hold it. Store data is replicated
@@ -262,11 +263,14 @@ module ttc_lsu_coalesce
     end
   end
 
-  // Highest served lane wins each byte
-  byte_mask_t   [NumLanes-1:0] lane_bytes;
-  word_select_t [NumBytes-1:0] byte_word;
-  sector_data_t                merged_data;
-  sector_strb_t                merged_strb;
+  // Highest served lane wins each byte. The writers of a byte are reduced by
+  // a tree of pairs in which the higher lane wins, log2(NumLanes) levels deep,
+  // because a scan down from the top lane does not fit the cycle at full size.
+  byte_mask_t   [NumLanes-1:0]               lane_bytes;
+  word_select_t [NumBytes-1:0]               byte_word;
+  logic         [NumBytes-1:0][NumLanes-1:0] writers;
+  sector_data_t                              merged_data;
+  sector_strb_t                              merged_strb;
 
   always_comb begin
     for (int unsigned i = 0; i < NumLanes; i++) begin
@@ -281,17 +285,29 @@ module ttc_lsu_coalesce
     end
 
     for (int unsigned b = 0; b < NumBytes; b++) begin
-      logic above;
-      logic hit;
-      above               = 1'b0;
-      merged_data[8*b+:8] = '0;
-      for (int i = NumLanes - 1; i >= 0; i--) begin
-        hit = lane_bytes[i][b%WordBytes]
+      for (int unsigned i = 0; i < NumLanes; i++) begin
+        writers[b][i] = lane_bytes[i][b%WordBytes]
            && (m_op_q.offset[i][SectorOffWidth-1:BankLsb] == byte_word[b]);
-        merged_data[8*b+:8] |= (hit && !above) ? m_op_q.data[i][8*(b%WordBytes)+:8] : '0;
-        above |= hit;
       end
-      merged_strb[b] = above;
+    end
+  end
+
+  always_comb begin
+    logic        [NumLanes-1:0] found;
+    byte_value_t [NumLanes-1:0] value;
+    for (int unsigned b = 0; b < NumBytes; b++) begin
+      for (int unsigned i = 0; i < NumLanes; i++) begin
+        found[i] = writers[b][i];
+        value[i] = m_op_q.data[i][8*(b%WordBytes)+:8];
+      end
+      for (int unsigned width = NumLanes / 2; width >= 1; width = width >> 1) begin
+        for (int unsigned i = 0; i < width; i++) begin
+          value[i] = found[2*i+1] ? value[2*i+1] : value[2*i];
+          found[i] = found[2*i+1] || found[2*i];
+        end
+      end
+      merged_data[8*b+:8] = value[0];
+      merged_strb[b]      = found[0];
     end
   end
 
@@ -360,6 +376,8 @@ module ttc_lsu_coalesce
   initial begin
     assert (Cfg == LsuCfg)
     else $fatal(1, "ttc_lsu_coalesce: Cfg must be the package configuration");
+    assert (NumLanes >= 2 && (NumLanes & (NumLanes - 1)) == 0)
+    else $fatal(1, "ttc_lsu_coalesce: the merge tree needs a power-of-two lane count");
   end
 
   // Every lane of the request lies in its sector, and no pending lane of

@@ -238,6 +238,23 @@ module ttc_lsu_intake
     return event_in.valid && (event_in.warp == warp_id) && (event_in.epoch == epoch);
   endfunction
 
+  // The coalescer's events reach the counts one cycle late, because they
+  // follow the hazard check and the allocation of stage M. Both go through
+  // the same register, so a store's own unit still leaves no earlier than its
+  // last sector write arrives.
+  lsu_count_ev_t alloc_event_q;
+  lsu_count_ev_t finish_event_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_event_q  <= '0;
+      finish_event_q <= '0;
+    end else begin
+      alloc_event_q  <= write_alloc_i;
+      finish_event_q <= store_fin_i;
+    end
+  end
+
   // Every event can land on one counter in the same cycle, so the update is
   // the net sum
   always_comb begin
@@ -248,10 +265,10 @@ module ttc_lsu_intake
         warp_id = lsu_warp_t'(w);
         epoch   = 1'(e);
         count_up[w][e] = up_t'(access_leaves && (warp == warp_id) && (stage_epoch == epoch))
-                       + up_t'(hits(write_alloc_i, warp_id, epoch));
+                       + up_t'(hits(alloc_event_q, warp_id, epoch));
         count_down[w][e] = down_t'(hits(shared_done_i, warp_id, epoch))
                          + down_t'(hits(wb_done_i, warp_id, epoch))
-                         + down_t'(hits(store_fin_i, warp_id, epoch))
+                         + down_t'(hits(finish_event_q, warp_id, epoch))
                          + down_t'(hits(write_done_i, warp_id, epoch));
       end
     end
@@ -281,9 +298,22 @@ module ttc_lsu_intake
   warp_mask_t fence_grant;
   warp_mask_t fence_taken;
 
+  // The registered events are counted here as if they had landed, so a fence
+  // completes in the cycle it would without the register. Each is at most
+  // one, so the count with them is zero when the count is zero and they
+  // cancel, or when it is one and only a finish is waiting.
   always_comb begin
+    logic         closed;
+    logic         alloc_waits;
+    logic         finish_waits;
+    epoch_count_t closed_count;
     for (int unsigned w = 0; w < NumWarps; w++) begin
-      closed_clear[w] = count_q[w][!current_q[w]] == '0;
+      closed          = !current_q[w];
+      alloc_waits     = hits(alloc_event_q, lsu_warp_t'(w), closed);
+      finish_waits    = hits(finish_event_q, lsu_warp_t'(w), closed);
+      closed_count    = count_q[w][closed];
+      closed_clear[w] = (alloc_waits == finish_waits) ? (closed_count == '0)
+                      : (finish_waits && (closed_count == epoch_count_t'(1)));
     end
   end
 
@@ -396,6 +426,7 @@ module ttc_lsu_intake
   end
 
   assign idle_o = !stage_valid_q && (pending_q == '0) && (count_q == '0)
+               && !alloc_event_q.valid && !finish_event_q.valid
                && !err_leaves_q && !err_illegal_q;
 
   // ==========================================================================
@@ -434,9 +465,12 @@ module ttc_lsu_intake
   a_second_fence_waits : assert property (@(posedge clk_i) disable iff (!rst_ni)
     stage_fence && pending_q[warp] |-> !req_ready_o && !stat_o.fence);
 
+  // The closed count with its registered events is zero
   a_fence_at_zero : assert property (@(posedge clk_i) disable iff (!rst_ni)
     fence_valid_o |-> pending_q[fence_warp_o]
-    && count_q[fence_warp_o][!current_q[fence_warp_o]] == '0);
+    && sum_t'(count_q[fence_warp_o][!current_q[fence_warp_o]])
+       + sum_t'(hits(alloc_event_q, fence_warp_o, !current_q[fence_warp_o]))
+       == sum_t'(hits(finish_event_q, fence_warp_o, !current_q[fence_warp_o])));
 
   a_illegal_uncounted : assert property (@(posedge clk_i) disable iff (!rst_ni)
     stage_illegal |-> stage_moves && !shared_valid_o && !global_valid_o && !stage_fence);

@@ -283,6 +283,8 @@ module ttc_lsu_top
     .aw_push_o         (aw_push),
     .aw_o              (aw_entry),
     .aw_full_i         (aw_full),
+    .r_arrive_i        (m_axi_rvalid_i),
+    .r_arrive_id_i     (m_axi_rid_i),
     .r_valid_i         (r_valid),
     .r_i               (r_beat),
     .b_valid_i         (b_valid),

@@ -27,9 +27,11 @@ module ttc_lsu_track
   output lsu_aw_t aw_o,
   input  logic    aw_full_i,
 
-  // Registered responses
-  input logic   r_valid_i,
-  input lsu_r_t r_i,
+  // R handshake at the port, and the registered responses
+  input logic    r_arrive_i,
+  input axi_id_t r_arrive_id_i,
+  input logic    r_valid_i,
+  input lsu_r_t  r_i,
   input logic   b_valid_i,
   input lsu_b_t b_i,
 
@@ -147,10 +149,10 @@ module ttc_lsu_track
   // Responses
   // ==========================================================================
 
-  logic       r_write;
-  slot_t      r_slot;
-  lane_mask_t r_lanes;
-  lsu_warp_t  r_warp;
+  logic       r_found_q;
+  slot_t      r_slot_q;
+  lane_mask_t r_lanes_q;
+  lsu_warp_t  r_warp_q;
   logic       b_write;
   lsu_warp_t  b_warp;
   logic       b_epoch;
@@ -159,16 +161,32 @@ module ttc_lsu_track
   logic       r_error;
   logic       b_error;
 
-  assign r_write = entry_q[r_i.id].write;
-  assign r_slot  = entry_q[r_i.id].slot;
-  assign r_lanes = entry_q[r_i.id].lanes;
-  assign r_warp  = entry_q[r_i.id].warp;
+  // The entry of an R is read in the cycle of its handshake and registered
+  // beside the beat, so that the slot select of the gather unit starts from
+  // a register. The lookup then needs only the entry to be still busy, which
+  // it is unless an earlier response with the same ID freed it.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      r_found_q <= 1'b0;
+    end else begin
+      r_found_q <= r_arrive_i && busy_q[r_arrive_id_i] && !entry_q[r_arrive_id_i].write;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (r_arrive_i) begin
+      r_slot_q  <= entry_q[r_arrive_id_i].slot;
+      r_lanes_q <= entry_q[r_arrive_id_i].lanes;
+      r_warp_q  <= entry_q[r_arrive_id_i].warp;
+    end
+  end
+
   assign b_write = entry_q[b_i.id].write;
   assign b_warp  = entry_q[b_i.id].warp;
   assign b_epoch = entry_q[b_i.id].epoch;
 
   // A response counts only for an outstanding request of its own kind
-  assign r_hit   = r_valid_i && busy_q[r_i.id] && !r_write;
+  assign r_hit   = r_valid_i && r_found_q && busy_q[r_i.id];
   assign b_hit   = b_valid_i && busy_q[b_i.id] && b_write;
   assign r_error = r_i.resp[1];
   assign b_error = b_i.resp[1];
@@ -176,8 +194,8 @@ module ttc_lsu_track
   assign beat_valid_o = r_hit;
 
   always_comb begin
-    beat_o.slot  = r_slot;
-    beat_o.lanes = r_lanes;
+    beat_o.slot  = r_slot_q;
+    beat_o.lanes = r_lanes_q;
     beat_o.data  = r_i.data;
     beat_o.error = r_error;
   end
@@ -253,7 +271,7 @@ module ttc_lsu_track
     err_set_o[ErrWriteResp]  = b_hit && b_error;
     err_set_o[ErrStrayRead]  = r_valid_i && !r_hit;
     err_set_o[ErrStrayWrite] = b_valid_i && !b_hit;
-    err_warp_o[ErrReadResp]  = err_set_o[ErrReadResp] ? r_warp : '0;
+    err_warp_o[ErrReadResp]  = err_set_o[ErrReadResp] ? r_warp_q : '0;
     err_warp_o[ErrWriteResp] = err_set_o[ErrWriteResp] ? b_warp : '0;
   end
 
@@ -309,6 +327,12 @@ module ttc_lsu_track
     (released & ~busy_q) == '0 && (released & taken) == '0
     && $countones(released) == 32'(r_hit) + 32'(b_hit));
 
+  // The entry read at the handshake is the one that the lookup frees
+  a_r_same_entry : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_hit |-> $past(r_arrive_i) && $past(r_arrive_id_i) == r_i.id && !entry_q[r_i.id].write
+    && r_slot_q == entry_q[r_i.id].slot && r_lanes_q == entry_q[r_i.id].lanes
+    && r_warp_q == entry_q[r_i.id].warp);
+
   a_r_released : assert property (@(posedge clk_i) disable iff (!rst_ni)
     r_hit |=> !busy_q[$past(r_i.id)]);
 
@@ -319,7 +343,8 @@ module ttc_lsu_track
     1'b1 |=> ($past(busy_q) & ~$past(released) & ~busy_q) == '0);
 
   a_known_control : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !$isunknown({busy_q, r_valid_i, b_valid_i, sreq_valid_i})
+    !$isunknown({busy_q, r_arrive_i, r_valid_i, b_valid_i, sreq_valid_i})
+    && (!r_arrive_i || !$isunknown(r_arrive_id_i))
     && (!sreq_valid_i || !$isunknown({sreq_ready_o, sreq_i.write, sreq_i.sector}))
     && (!r_valid_i || !$isunknown(r_i.id)) && (!b_valid_i || !$isunknown(b_i.id)));
 `endif

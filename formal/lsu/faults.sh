@@ -26,7 +26,7 @@ order_faults=(
 hazard_faults=(
   "read_after_write@ttc_lsu_track.sv@s/(sreq_i.write || entry_q\[e\].write);/sreq_i.write;/@bmc"
   "write_after_read@ttc_lsu_track.sv@s/(sreq_i.write || entry_q\[e\].write);/entry_q[e].write;/@bmc"
-  "fence_open@ttc_lsu_intake.sv@s/      closed_clear\[w\] = count_q\[w\]\[!current_q\[w\]\] == '0;/      closed_clear[w] = 1'b1;/@bmc"
+  "fence_open@ttc_lsu_intake.sv@s/  assign fence_ok    = pending_q \& closed_clear;/  assign fence_ok    = pending_q;/@bmc"
   "epoch_swap@ttc_lsu_intake.sv@s/  assign stage_epoch   = current_q\[warp\];/  assign stage_epoch   = !current_q[warp];/@bmc"
   "store_fin_early@ttc_lsu_coalesce.sv@s/  assign finishes  = m_valid_q \&\& m_last_q \&\& m_moves;/  assign finishes  = m_valid_q \&\& m_moves;/@bmc"
   "shared_done_each@ttc_lsu_smem_bank.sv@s/bank_q.op.store \&\& bank_q.last$/bank_q.op.store/@bmc"
@@ -44,7 +44,7 @@ smem_faults=(
 progress_faults=(
   "offer_skip@ttc_lsu_gather.sv@s/(read_count_q\[s\] == '0) \&\& !offered\[s\];/(read_count_q[s] == '0) \&\& offer_slot_q != slot_t'(s);/@faults"
   "wb_fixed@ttc_lsu_wb.sv@s/  assign after_last = ~((last_q << 1) - source_mask_t'(1));/  assign after_last = '1;/@faults"
-  "fence_later@ttc_lsu_intake.sv@s/      closed_clear\[w\] = count_q\[w\]\[!current_q\[w\]\] == '0;/      closed_clear[w] = count_q[w] == '0;/@faults"
+  "fence_later@ttc_lsu_intake.sv@s/      closed_count    = count_q\[w\]\[closed\];/      closed_count    = count_q[w][closed] | count_q[w][!closed];/@faults"
   "fence_hold_lost@ttc_lsu_intake.sv@s/        priority_q <= fence_warp_o;/        priority_q <= '0;/@faults"
 )
 

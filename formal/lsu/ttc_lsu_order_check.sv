@@ -431,11 +431,15 @@ module ttc_lsu_order_check
     // verilog_format: on
 
     // Invariants: the places and the outstanding writes of a warp and epoch
-    // make up its count, which the design also holds, less the intake stage
+    // make up its count, which the design also holds, less the intake stage.
+    // The design's count is one cycle behind on the sector writes and store
+    // finishes that wait in its event register.
     for (genvar c = 0; c < NumChecked; c++) begin : g_warp
       lsu_warp_t w;
       owed_t [1:0] held_count;
       owed_t [1:0] stage_count;
+      owed_t [1:0] alloc_waits;
+      owed_t [1:0] finish_waits;
 
       assign w = Sweep ? sweep_q : lsu_warp_t'(c);
 
@@ -449,13 +453,16 @@ module ttc_lsu_order_check
             held_count[e] += owed_t'(write_busy_i[n] && entry_warp_i[n] == w && entry_epoch_i[n] == 1'(e));
           end
           stage_count[e] = owed_t'(place[0].valid && place[0].warp == w && place[0].epoch == 1'(e));
+          alloc_waits[e]  = owed_t'(hits(u_intake.alloc_event_q, w, e));
+          finish_waits[e] = owed_t'(hits(u_intake.finish_event_q, w, e));
         end
       end
 
       for (genvar e = 0; e < 2; e++) begin : g_epoch
         h_owed : assert property (@(posedge clk_i) disable iff (!rst_ni)
           owed_q[w][e] == held_count[e]
-          && owed_t'(u_intake.count_q[w][e]) == held_count[e] - stage_count[e]);
+          && owed_t'(u_intake.count_q[w][e]) + alloc_waits[e]
+             == held_count[e] - stage_count[e] + finish_waits[e]);
       end
 
       h_stage_gen : assert property (@(posedge clk_i) disable iff (!rst_ni)

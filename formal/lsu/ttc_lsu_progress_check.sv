@@ -335,8 +335,7 @@ module ttc_lsu_progress_check
 
   always_comb begin
     for (int unsigned w = 0; w < NumWarps; w++) begin
-      fence_ready_warp[w] = u_intake.pending_q[w]
-                         && u_intake.count_q[w][!u_intake.current_q[w]] == '0;
+      fence_ready_warp[w] = u_intake.fence_ok[w];
     end
   end
 
