@@ -1209,15 +1209,15 @@ module tb_rt;
              tri_worst, tri_rays, TriEndLimit);
     $display("latency: %0d rays ended with no fetch or after a leaf without a hit", other_rays);
     if (target == "latency_ar") begin
-      if (ar_rays != 0) hit("first AR measured");
+      repeat (ar_rays) hit("first AR measured");
       if (ar_worst > FirstArLimit) fail($sformatf("first AR %0d cycles after the take", ar_worst));
     end else if (target == "latency_node") begin
-      if (node_rays != 0) hit("end on a node measured");
+      repeat (node_rays) hit("end on a node measured");
       if (node_worst > NodeEndLimit) begin
         fail($sformatf("response %0d cycles after the last beat of the ending node", node_worst));
       end
     end else begin
-      if (tri_rays != 0) hit("hit measured");
+      repeat (tri_rays) hit("hit measured");
       if (tri_worst > TriEndLimit) begin
         fail($sformatf("response %0d cycles after the completing beat of the hit", tri_worst));
       end
