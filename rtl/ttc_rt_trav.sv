@@ -138,11 +138,12 @@ module ttc_rt_trav
     return rest;
   endfunction
 
+  // An empty reference breaks no rule, because it is never fetched
   function automatic logic ref_broken(rt_ref_t reference);
-    rt_ref_kind_e        kind;
-    rt_leaf_count_t      count;
+    rt_ref_kind_e           kind;
+    rt_leaf_count_t         count;
     logic [PageLineWidth:0] page_end;
-    logic                broken;
+    logic                   broken;
     kind     = rt_ref_kind_e'(reference[RefKindLsb+:2]);
     count    = reference[RefCountLsb+:LeafCountWidth];
     page_end = {1'b0, reference[LeafAddrLsb+:PageLineWidth]} + (PageLineWidth + 1)'(count);
@@ -152,15 +153,16 @@ module ttc_rt_trav
         broken = (count == '0) || (int'(count) > Cfg.MaxLeafTriangles)
               || (int'(page_end) > PageLines);
       end
-      default: broken = 1'b1;
+      RefEmpty: broken = 1'b0;
+      default:  broken = 1'b1;
     endcase
-    if (AddrBits < RefWidth) begin
+    if ((AddrBits < RefWidth) && (kind != RefEmpty)) begin
       broken = broken || ((reference >> AddrBits) != '0);
     end
     return broken;
   endfunction
 
-  // Bits above the address width only matter to ref_broken
+  // Bits above the address width only matter to the reference rules
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic rt_fetch_t fetch_of(slot_t slot, rt_ref_t reference);
     rt_fetch_t fetch;
@@ -236,6 +238,18 @@ module ttc_rt_trav
   assign box_live = box_result_valid_i && (state_q[box_result_i.slot] == RayFetch);
   assign tri_live = tri_result_valid_i && (state_q[tri_result_i.slot] == RayFetch);
 
+  // A child that breaks a reference rule is kept with the reserved kind, so
+  // a step tests one kind field instead of the whole rule on the stack RAM's
+  // read data
+  rt_ref_t box_child;
+
+  always_comb begin
+    box_child = box_result_i.child;
+    if (ref_broken(box_result_i.child)) begin
+      box_child[RefKindLsb+:2] = RefReserved;
+    end
+  end
+
   assign box_keep  = box_live && !box_result_i.error && box_result_i.hit
                   && !ref_empty(box_result_i.child[RefCountLsb-1:0]);
   assign box_done  = box_live && (box_result_i.error || box_result_i.last);
@@ -291,6 +305,58 @@ module ttc_rt_trav
     end
   end
 
+  // The picked ray's state is copied into the first stage, so the stage's
+  // logic and its write-back do not follow a read across the slots. The ray
+  // waits for its step, so nothing else writes that state until it is done.
+  cause_e                          pick_cause;
+  found_count_t                    pick_found_count;
+  rt_ref_t      [NodeChildren-1:0] pick_found;
+  record_t                         pick_top;
+  rt_depth_t                       pick_depth;
+  line_t                           pick_triangle_line;
+  logic                            pick_step_over;
+
+  always_comb begin
+    pick_cause         = CauseNode;
+    pick_found_count   = '0;
+    pick_found         = '0;
+    pick_top           = '0;
+    pick_depth         = '0;
+    pick_triangle_line = '0;
+    pick_step_over     = 1'b0;
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      if (pick_onehot[s]) begin
+        pick_cause         = cause_e'(pick_cause | cause_q[s]);
+        pick_found_count   = pick_found_count | found_count_q[s];
+        pick_found         = pick_found | found_q[s];
+        pick_top           = pick_top | top_q[s];
+        pick_depth         = pick_depth | depth_q[s];
+        pick_triangle_line = pick_triangle_line | (line_q[s] + line_t'(hit_index_q[s]));
+        pick_step_over     = pick_step_over | (steps_q[s] >= step_limit_i);
+      end
+    end
+  end
+
+  cause_e                          s1_cause_q;
+  found_count_t                    s1_found_count_q;
+  rt_ref_t      [NodeChildren-1:0] s1_found_q;
+  record_t                         s1_top_q;
+  rt_depth_t                       s1_depth_q;
+  line_t                           s1_triangle_line_q;
+  logic                            s1_step_over_q;
+
+  always_ff @(posedge clk_i) begin
+    if (pick_valid) begin
+      s1_cause_q         <= pick_cause;
+      s1_found_count_q   <= pick_found_count;
+      s1_found_q         <= pick_found;
+      s1_top_q           <= pick_top;
+      s1_depth_q         <= pick_depth;
+      s1_triangle_line_q <= pick_triangle_line;
+      s1_step_over_q     <= pick_step_over;
+    end
+  end
+
   // ==========================================================================
   // Step, first stage
   // ==========================================================================
@@ -298,15 +364,9 @@ module ttc_rt_trav
   // The node's hit children and the top record decide the next reference.
   // The stack RAM is written on a push over a used top record and read on a
   // pop below an empty one, never both.
-  cause_e                          s1_cause;
-  found_count_t                    s1_found_count;
-  rt_ref_t      [NodeChildren-1:0] s1_found;
-  record_t                         s1_top;
-  rt_depth_t                       s1_depth;
   logic                            s1_top_used;
   rt_depth_t                       s1_held;
   record_t                         s1_rest;
-  line_t                           s1_triangle_line;
 
   action_e                         s1_action;
   rt_end_t                         s1_end;
@@ -317,20 +377,13 @@ module ttc_rt_trav
   logic                            s1_ram_we;
   level_t                          s1_ram_level;
 
-  assign s1_cause       = cause_q[stage1_slot_q];
-  assign s1_found_count = found_count_q[stage1_slot_q];
-  assign s1_found       = found_q[stage1_slot_q];
-  assign s1_top         = top_q[stage1_slot_q];
-  assign s1_depth       = depth_q[stage1_slot_q];
-  assign s1_top_used    = record_used(s1_top);
-  assign s1_held        = s1_depth + rt_depth_t'(s1_top_used);
-
-  assign s1_triangle_line = line_q[stage1_slot_q] + line_t'(hit_index_q[stage1_slot_q]);
+  assign s1_top_used    = record_used(s1_top_q);
+  assign s1_held        = s1_depth_q + rt_depth_t'(s1_top_used);
 
   // Children after the first, packed from place 0 and empty beyond the count
   always_comb begin
     for (int unsigned p = 0; p < RecordRefs; p++) begin
-      s1_rest[p] = (FoundWidth'(p + 1) < s1_found_count) ? s1_found[p+1] : '0;
+      s1_rest[p] = (FoundWidth'(p + 1) < s1_found_count_q) ? s1_found_q[p+1] : '0;
     end
   end
 
@@ -340,25 +393,25 @@ module ttc_rt_trav
     s1_end.occluded = 1'b0;
     s1_end.error    = ErrNone;
     s1_end.triangle = '0;
-    s1_ref          = s1_found[0];
-    s1_top_next     = s1_top;
-    s1_depth_next   = s1_depth;
+    s1_ref          = s1_found_q[0];
+    s1_top_next     = s1_top_q;
+    s1_depth_next   = s1_depth_q;
     s1_ram_ce       = 1'b0;
     s1_ram_we       = 1'b0;
-    s1_ram_level    = level_t'(s1_depth);
+    s1_ram_level    = level_t'(s1_depth_q);
 
-    unique case (s1_cause)
+    unique case (s1_cause_q)
       CauseHit: begin
         s1_end.occluded = 1'b1;
-        s1_end.triangle = rt_addr_t'({s1_triangle_line, LeafAddrLsb'(0)});
+        s1_end.triangle = rt_addr_t'({s1_triangle_line_q, LeafAddrLsb'(0)});
       end
       CauseMemory: begin
         s1_end.error = ErrMemory;
       end
       default: begin
-        if ((s1_cause == CauseNode) && (s1_found_count != '0)) begin
+        if ((s1_cause_q == CauseNode) && (s1_found_count_q != '0)) begin
           // Descend into the first hit child and push the others
-          if (s1_found_count == FoundWidth'(1)) begin
+          if (s1_found_count_q == FoundWidth'(1)) begin
             s1_action = ActFetch;
           end else if (int'(s1_held) >= StackRecords) begin
             s1_end.error = ErrStack;
@@ -368,29 +421,24 @@ module ttc_rt_trav
             if (s1_top_used) begin
               s1_ram_ce     = 1'b1;
               s1_ram_we     = 1'b1;
-              s1_depth_next = s1_depth + rt_depth_t'(1);
+              s1_depth_next = s1_depth_q + rt_depth_t'(1);
             end
           end
         end else if (s1_top_used) begin
           // Pop from the top record
           s1_action             = ActFetch;
-          s1_ref      = first_ref(s1_top);
-          s1_top_next = drop_first(s1_top);
-        end else if (s1_depth != '0) begin
+          s1_ref      = first_ref(s1_top_q);
+          s1_top_next = drop_first(s1_top_q);
+        end else if (s1_depth_q != '0) begin
           // Pop the record below, whose first reference stage 2 takes
           s1_action     = ActFetchRam;
           s1_ram_ce     = 1'b1;
-          s1_ram_level  = level_t'(s1_depth - rt_depth_t'(1));
-          s1_depth_next = s1_depth - rt_depth_t'(1);
+          s1_ram_level  = level_t'(s1_depth_q - rt_depth_t'(1));
+          s1_depth_next = s1_depth_q - rt_depth_t'(1);
         end
       end
     endcase
   end
-
-  // The step count never changes between the stages, so it is compared here
-  logic s1_step_over;
-
-  assign s1_step_over = steps_q[stage1_slot_q] >= step_limit_i;
 
   // ==========================================================================
   // Stack RAM
@@ -414,7 +462,7 @@ module ttc_rt_trav
     .we_i      (s1_ram_we),
     .addr_i    (ram_addr),
     .lane_we_i ('1),
-    .wdata_i   (s1_top),
+    .wdata_i   (s1_top_q),
     .rdata_o   (ram_rdata)
   );
 
@@ -445,7 +493,7 @@ module ttc_rt_trav
     if (stage1_valid_q) begin
       s2_end_q       <= s1_end;
       s2_ref_q       <= s1_ref;
-      s2_step_over_q <= s1_step_over;
+      s2_step_over_q <= s1_step_over_q;
     end
   end
 
@@ -458,7 +506,7 @@ module ttc_rt_trav
 
   assign s2_top_next = drop_first(ram_rdata);
   assign s2_ref      = (s2_action_q == ActFetchRam) ? first_ref(ram_rdata) : s2_ref_q;
-  assign s2_broken = ref_broken(s2_ref);
+  assign s2_broken = s2_ref[RefKindLsb+:2] == RefReserved;
   assign s2_fetch  = stage2_valid_q && (s2_action_q != ActEnd) && !s2_broken && !s2_step_over_q;
 
   assign next_valid_o = s2_fetch;
@@ -509,7 +557,7 @@ module ttc_rt_trav
           end
         endcase
 
-        if (start_hit[s] || (stage2_hit[s] && s2_fetch)) begin
+        if (start_hit[s] || stage2_hit[s]) begin
           found_count_q[s] <= '0;
         end else if (box_hit_slot[s] && box_keep) begin
           found_count_q[s] <= found_count_q[s] + FoundWidth'(1);
@@ -525,13 +573,15 @@ module ttc_rt_trav
   end
 
   // Data written before it is read: a start sets the step count, the fetch
-  // line and an empty top record
+  // line and an empty top record. The second stage updates them whether or
+  // not it fetches, to keep the stack RAM's read data off their enables,
+  // and a ray that ends never reads them again.
   always_ff @(posedge clk_i) begin
     for (int unsigned s = 0; s < NumSlots; s++) begin
       if (start_hit[s]) begin
         steps_q[s] <= rt_step_t'(1);
         line_q[s]  <= start_i.root.addr[AddrBits-1:LeafAddrLsb];
-      end else if (stage2_hit[s] && s2_fetch) begin
+      end else if (stage2_hit[s]) begin
         steps_q[s] <= steps_q[s] + rt_step_t'(1);
         line_q[s]  <= next_o.addr[AddrBits-1:LeafAddrLsb];
       end
@@ -546,7 +596,7 @@ module ttc_rt_trav
       end
 
       if (box_hit_slot[s] && box_keep) begin
-        found_q[s][found_count_q[s][ChildWidth-1:0]] <= box_result_i.child;
+        found_q[s][found_count_q[s][ChildWidth-1:0]] <= box_child;
       end
 
       if (start_hit[s]) begin
@@ -666,6 +716,13 @@ module ttc_rt_trav
     a_stack_within : assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(depth_q[s]) + int'(record_used(top_q[s])) <= StackRecords
       && int'(depth_q[s]) < StackRecords);
+
+    // A stored reference that breaks a rule has the reserved kind
+    for (genvar p = 0; p < RecordRefs; p++) begin : g_place
+      a_top_marked : assert property (@(posedge clk_i) disable iff (!rst_ni)
+        state_q[s] == RayIdle || top_q[s][p][RefKindLsb+:2] == RefReserved
+        || !ref_broken(top_q[s][p]));
+    end
 
     a_found_within : assert property (@(posedge clk_i) disable iff (!rst_ni)
       int'(found_count_q[s]) <= NodeChildren);
