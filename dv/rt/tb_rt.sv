@@ -299,9 +299,10 @@ module tb_rt;
     mem.defaults();
     case (mode)
       "random": begin
-        mem.latency_min = rng.between(1, 8);
-        mem.latency_max = rng.between(mem.latency_min, 80);
-        mem.gap_max     = rng.between(0, 3);
+        mem.latency_min      = rng.between(1, 8);
+        mem.latency_max      = rng.between(mem.latency_min, 80);
+        mem.gap_max          = rng.between(0, 3);
+        mem.ar_ready_percent = rng.chance(30) ? 100 : rng.between(30, 95);
       end
       "fixed64": mem.fixed(StreamLatency);
       "quick":   mem.fixed(4);
@@ -471,6 +472,10 @@ module tb_rt;
     previous = mem.problems.size();
     mem.take_ar(cycle, int'(arid), 32'(araddr), arlen);
     while (mem.problems.size() > previous) fail(mem.problems.pop_back());
+    if (scene != null && !scene.fetch_shape.exists({32'(araddr), arlen})) begin
+      fail($sformatf("AR of ID %0d at %h with ARLEN %0d names no node or leaf of the scene",
+                     arid, araddr, arlen));
+    end
     ar_count++;
     ray_last_ar_address = 32'(araddr);
     ray_last_ar_len     = arlen;

@@ -120,8 +120,8 @@ package ttc_rt_case_pkg;
     rt_expect        expected[$];
     string           problems[$];
 
-    // Node and leaf addresses named by a root or a child entry, so that a
-    // burst of four beats can be told from a leaf of two triangles
+    // Node and leaf addresses reachable from the roots, so that a burst of
+    // four beats can be told from a leaf of two triangles
     bit              node_address[logic [31:0]];
     bit              leaf_address[logic [31:0]];
     int unsigned     leaf_triangles[logic [31:0]];
@@ -316,24 +316,41 @@ package ttc_rt_case_pkg;
     // Burst kinds
     // ------------------------------------------------------------------------
 
-    function void note_reference(rt_ref_t child);
-      logic [31:0] address;
-      if (child[1:0] == RefNode) begin
-        address = {child[31:NodeAddrLsb], NodeAddrLsb'(0)};
-        node_address[address] = 1;
-      end else if (child[1:0] == RefLeaf) begin
-        address = {child[31:LeafAddrLsb], LeafAddrLsb'(0)};
-        leaf_address[address] = 1;
-        leaf_triangles[address] = int'(child[RefCountLsb+:LeafCountWidth]);
+    // Node and leaf addresses reachable from the roots, and the shape of
+    // every burst that a ray may fetch (address and ARLEN)
+    bit              fetch_shape[logic [39:0]];
+
+    function void find_references();
+      rt_ref_t work[$];
+      foreach (rays[n]) work.push_back(rays[n].root);
+      while (work.size() != 0) begin
+        rt_ref_t     child;
+        logic [31:0] address;
+        int unsigned count;
+        child = work.pop_front();
+        if (child[1:0] == RefNode && child[NodeAddrLsb-1:RefCountLsb] == '0) begin
+          address = {child[31:NodeAddrLsb], NodeAddrLsb'(0)};
+          fetch_shape[{address, 8'd3}] = 1;
+          if (node_address.exists(address)) continue;
+          node_address[address] = 1;
+          for (int c = 0; c < NodeChildren; c++) begin
+            logic [31:0] entry;
+            entry = address + 32'(BeatBytes * c);
+            if (beat.exists(entry)) work.push_back(beat[entry][6*WordWidth+:WordWidth]);
+          end
+        end else if (child[1:0] == RefLeaf) begin
+          address = {child[31:LeafAddrLsb], LeafAddrLsb'(0)};
+          count   = int'(child[RefCountLsb+:LeafCountWidth]);
+          if (count >= 1 && count <= RtCfg.MaxLeafTriangles) begin
+            fetch_shape[{address, 8'(2 * count - 1)}] = 1;
+            leaf_address[address]   = 1;
+            leaf_triangles[address] = count;
+          end
+        end
       end
     endfunction
 
-    function void find_references();
-      foreach (rays[n]) note_reference(rays[n].root);
-      foreach (beat[address]) note_reference(beat[address][6*WordWidth+:WordWidth]);
-    endfunction
-
-    // Triangles of every leaf named anywhere in the scene
+    // Triangles of every leaf reachable from the roots
     function int unsigned triangles();
       int unsigned total = 0;
       foreach (leaf_triangles[address]) total += leaf_triangles[address];
