@@ -393,8 +393,8 @@ module ttc_rt_top
     !rst_n |-> !req_ready_o && !resp_valid_o && !m_axi_arvalid_o && !m_axi_rready_o
       && !pready_o);
 
-  // A ray's slot is allocated, queued for a fetch, in memory, in a pipeline
-  // or waiting for its step or response; a free slot is quiet
+  // Free slots are quiet, and fetches, ends and releases belong to
+  // allocated slots
   a_free_quiet : assert property (@(posedge clk_i) disable iff (!rst_n)
     (~busy & ~quiet) == '0);
 

@@ -426,7 +426,7 @@ module ttc_rt_trav
           end
         end else if (s1_top_used) begin
           // Pop from the top record
-          s1_action             = ActFetch;
+          s1_action   = ActFetch;
           s1_ref      = first_ref(s1_top_q);
           s1_top_next = drop_first(s1_top_q);
         end else if (s1_depth_q != '0) begin
@@ -444,8 +444,8 @@ module ttc_rt_trav
   // Stack RAM
   // ==========================================================================
 
-  // One row per slot and level; the top record of each ray is in flops, so
-  // a slot uses at most StackRecords - 1 rows
+  // One row per slot and level. The top record of each ray is in flops, so
+  // a slot uses at most StackRecords - 1 rows.
   ram_addr_t ram_addr;
   record_t   ram_rdata;
 
