@@ -62,7 +62,7 @@ module ttc_rt_intake
 
   // Take to root push, with setup as the long part. The AR queue adds one
   // cycle before ARVALID.
-  localparam int unsigned RootDelay       = 3 + RcpLatency + ExtMulLatency;
+  localparam int unsigned RootDelay       = 4 + RcpLatency + ExtMulLatency;
   localparam int unsigned FirstFetchLimit = 16;
   // verilog_format: on
 

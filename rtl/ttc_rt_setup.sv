@@ -37,11 +37,12 @@ module ttc_rt_setup
 
   // Ages count cycles after the ray is accepted, from 0. The reciprocal takes
   // the kz, kx and ky components at ages 0 to 2, and the multiplier forms Sx
-  // and Sy as soon as Sz leaves the reciprocal.
+  // and Sy in the two cycles after Sz leaves the reciprocal.
   // verilog_format: off
   localparam int unsigned Interval   = 3;
   localparam int unsigned RcpAge     = RcpLatency;
-  localparam int unsigned SxAge      = RcpAge + ExtMulLatency;
+  localparam int unsigned ShearAge   = RcpAge + 1;
+  localparam int unsigned SxAge      = ShearAge + ExtMulLatency;
   localparam int unsigned WriteAge   = SxAge + 1;
   localparam int unsigned NumEntries = WriteAge / Interval + 1;
   localparam int unsigned EntryWidth = (NumEntries > 1) ? $clog2(NumEntries) : 1;
@@ -66,7 +67,7 @@ module ttc_rt_setup
     rt_axis_e       kx;
     rt_axis_e       ky;
     rt_axis_e       kz;
-    rt_word_t [2:0] dir;
+    rt_word_t [1:0] shear_dir;
   } ray_info_t;
 
   // ==========================================================================
@@ -79,6 +80,7 @@ module ttc_rt_setup
   rt_axis_e                      axis_z;
   rt_axis_e                      axis_x;
   rt_axis_e                      axis_y;
+  rt_word_t [2:0]                rotated;
   ray_info_t                     info;
 
   always_comb begin
@@ -127,10 +129,10 @@ module ttc_rt_setup
     info.kx          = axis_x;
     info.ky          = axis_y;
     info.kz          = axis_z;
-    info.dir[PosZ]   = dir_i[axis_z];
-    info.dir[PosX]   = dir_i[axis_x];
-    info.dir[PosY]   = dir_i[axis_y];
+    info.shear_dir   = {dir_i[axis_y], dir_i[axis_x]};
   end
+
+  assign rotated = {dir_i[axis_y], dir_i[axis_x], dir_i[axis_z]};
 
   // ==========================================================================
   // Age tracker
@@ -205,17 +207,18 @@ module ttc_rt_setup
   // Reciprocal
   // ==========================================================================
 
-  logic      rcp_valid;
-  rt_word_t  rcp_operand;
+  // The operands sit in a register of their own, loaded at the accept, so
+  // that no buffer read lies in front of the reciprocal's first stage
+  logic               rcp_valid;
+  rt_word_t     [2:0] operand_q;
 
-  assign rcp_valid = age_valid_q[2:0] != '0;
+  assign rcp_valid = age_valid_q[Interval-1:0] != '0;
 
-  always_comb begin
-    rcp_operand = '0;
-    for (int unsigned p = 0; p < 3; p++) begin
-      if (age_valid_q[p]) begin
-        rcp_operand = info_q[age_entry_q[p]].dir[p];
-      end
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      operand_q <= rotated;
+    end else if (age_valid_q[Interval-2:0] != '0) begin
+      operand_q <= {operand_q[2], operand_q[2:1]};
     end
   end
 
@@ -223,7 +226,7 @@ module ttc_rt_setup
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .valid_i (rcp_valid),
-    .value_i (rcp_operand),
+    .value_i (operand_q[PosZ]),
     .valid_o (rcp_done),
     .value_o (rcp_value)
   );
@@ -232,25 +235,27 @@ module ttc_rt_setup
   // Shear constants
   // ==========================================================================
 
-  // Sz goes straight from the reciprocal into the product for Sx, and from
-  // the buffer one cycle later for Sy
-  logic    sx_start;
-  logic    sy_start;
-  logic    mul_valid;
-  fp_ext_t mul_a;
-  fp_ext_t mul_b;
+  // Both products start a cycle after Sz leaves the reciprocal, with every
+  // operand in a register of its own, because the multiplier's first stage
+  // leaves no time for a select in front of it
+  logic          mul_valid;
+  fp_ext_t [1:0] shear_q;
+  fp_ext_t       sz_q;
 
-  assign sx_start  = age_valid_q[RcpAge];
-  assign sy_start  = age_valid_q[RcpAge+1];
-  assign mul_valid = sx_start || sy_start;
+  assign mul_valid = age_valid_q[ShearAge] || age_valid_q[ShearAge+1];
 
-  always_comb begin
-    if (sx_start) begin
-      mul_a = fp_to_ext(info_q[age_entry_q[RcpAge]].dir[PosX]);
-      mul_b = rcp_value;
-    end else begin
-      mul_a = fp_to_ext(info_q[age_entry_q[RcpAge+1]].dir[PosY]);
-      mul_b = rcp_q[age_entry_q[RcpAge+1]][PosZ];
+  always_ff @(posedge clk_i) begin
+    if (age_valid_q[RcpAge]) begin
+      shear_q[0] <= fp_to_ext(info_q[age_entry_q[RcpAge]].shear_dir[0]);
+      shear_q[1] <= fp_to_ext(info_q[age_entry_q[RcpAge]].shear_dir[1]);
+    end else if (age_valid_q[ShearAge]) begin
+      shear_q[0] <= shear_q[1];
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (age_valid_q[RcpAge]) begin
+      sz_q <= rcp_value;
     end
   end
 
@@ -258,8 +263,8 @@ module ttc_rt_setup
     .clk_i   (clk_i),
     .rst_ni  (rst_ni),
     .valid_i (mul_valid),
-    .a_i     (mul_a),
-    .b_i     (mul_b),
+    .a_i     (shear_q[0]),
+    .b_i     (sz_q),
     .valid_o (mul_done),
     .value_o (mul_value)
   );
@@ -313,7 +318,7 @@ module ttc_rt_setup
   initial begin
     assert (Cfg == RtCfg)
     else $fatal(1, "ttc_rt_setup: Cfg must be the package configuration");
-    assert (RcpLatency >= 1 && ExtMulLatency >= 2)
+    assert (RcpLatency >= 1 && ExtMulLatency >= 1)
     else $fatal(1, "ttc_rt_setup: the last reciprocal must land before Sy leaves");
   end
 
@@ -331,7 +336,7 @@ module ttc_rt_setup
     $onehot0(age_valid_q[2:0]));
 
   a_one_product : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !(sx_start && sy_start));
+    !(age_valid_q[ShearAge] && age_valid_q[ShearAge+1]));
 
   a_axes_distinct : assert property (@(posedge clk_i) disable iff (!rst_ni)
     valid_i |-> axis_x != axis_y && axis_x != axis_z && axis_y != axis_z);
