@@ -62,8 +62,8 @@ module ttc_rt_resp
   // Slot state
   // ==========================================================================
 
-  slot_state_e state_q [NumSlots];
-  rt_tag_t     tag_q   [NumSlots];
+  slot_state_e [NumSlots-1:0] state_q;
+  rt_tag_t     [NumSlots-1:0] tag_q;
 
   slot_mask_t  alloc_hit;
   slot_mask_t  end_hit;

@@ -183,15 +183,16 @@ module ttc_rt_trav
   // Ray state
   // ==========================================================================
 
-  ray_state_e                      state_q       [NumSlots];
-  cause_e                          cause_q       [NumSlots];
-  rt_index_t                       hit_index_q   [NumSlots];
-  line_t                           line_q        [NumSlots];
-  rt_step_t                        steps_q       [NumSlots];
-  found_count_t                    found_count_q [NumSlots];
-  rt_ref_t      [NodeChildren-1:0] found_q       [NumSlots];
-  record_t                         top_q         [NumSlots];
-  rt_depth_t                       depth_q       [NumSlots];
+  // Packed arrays, so no reader takes the per-slot state for a memory
+  ray_state_e   [NumSlots-1:0]                   state_q;
+  cause_e       [NumSlots-1:0]                   cause_q;
+  rt_index_t    [NumSlots-1:0]                   hit_index_q;
+  line_t        [NumSlots-1:0]                   line_q;
+  rt_step_t     [NumSlots-1:0]                   steps_q;
+  found_count_t [NumSlots-1:0]                   found_count_q;
+  rt_ref_t      [NumSlots-1:0][NodeChildren-1:0] found_q;
+  record_t      [NumSlots-1:0]                   top_q;
+  rt_depth_t    [NumSlots-1:0]                   depth_q;
 
   slot_mask_t start_hit;
   slot_mask_t box_hit_slot;
@@ -704,7 +705,8 @@ module ttc_rt_trav
   // The pick is one ready ray, the first at or above the pointer when there
   // is one there
   a_pick_fair : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    $onehot0(pick_onehot) && (pick_onehot & ~ready) == '0 && (pick_valid == (ready != '0))
+    (pick_onehot & (pick_onehot - slot_mask_t'(1))) == '0 && (pick_onehot & ~ready) == '0
+    && (pick_valid == (ready != '0))
     && ((ready & above_q) == '0 || (pick_onehot & above_q) != '0)
     && ((pick_onehot - slot_mask_t'(1)) & ready & above_q) == '0);
 
