@@ -149,6 +149,26 @@ fi; \
 test $$status = 0
 endef
 
+# cov_rt_report: report file, misses file, sets and the bins that no
+# stimulus can reach, as cov_lsu_report for the traversal unit. Its target is
+# coverage-rt in coverage_rt.mk.
+define cov_rt_report
+$(PYTHON) dv/coverage/report.py --exclude dv/coverage/exclusions.tsv \
+  --title "traversal unit" --expect $(COV_RT_FILES) \
+  --limit $(COV_RT_LIMIT) --misses $(2) $(3) > $(1); status=$$?; \
+if [ $$status = 0 ]; then \
+  test -f $(2) || status=1; \
+  awk '$$1 == "bin" { print $$2 }' $(2) \
+    | grep -vxF -e '' $(foreach b,$(4),-e '$(b)') > $(2).bins; \
+  if [ -s $(2).bins ]; then \
+    { echo "coverage: FAIL, bins never hit and not listed as unreachable:"; \
+      sed 's/^/  /' $(2).bins; } >> $(1); \
+    status=1; \
+  fi; \
+fi; \
+test $$status = 0
+endef
+
 # The operand collector, the SIMT unit and the load-store unit are reported
 # and checked apart. All three must pass, and the report holds all three.
 coverage-report: $(COV_UNIT_DATA) $(COV_TOP_DATA)

@@ -1,0 +1,1 @@
+dv/rt/ttc_rt_cover.sv
