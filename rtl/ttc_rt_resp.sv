@@ -148,6 +148,7 @@ module ttc_rt_resp
   logic                   out_free;
   logic                   from_queue;
   logic                   from_input;
+  logic                   bypass_open;
   logic                   out_load;
   rt_end_t                in_first;
   rt_end_t                in_second;
@@ -164,27 +165,23 @@ module ttc_rt_resp
   assign in_second = end_b_i;
 
   // The port register loads from the queue head, or straight from an end
-  // when the queue is empty
-  assign out_free   = !out_valid_q || resp_ready_i;
-  assign from_queue = out_free && (count_q != '0);
-  assign from_input = out_free && (count_q == '0) && (in_count != '0);
-  assign out_load   = from_queue || from_input;
-  assign pop        = from_queue;
+  // when the queue is empty. Traversal's end valid comes late in the cycle,
+  // so it selects no data here and only sets the valid bits and the counts.
+  assign out_free    = !out_valid_q || resp_ready_i;
+  assign bypass_open = out_free && (count_q == '0);
+  assign from_queue  = out_free && (count_q != '0);
+  assign from_input  = bypass_open && (in_count != '0);
+  assign out_load    = from_queue || from_input;
+  assign pop         = from_queue;
 
-  always_comb begin
-    push_first  = in_first;
-    push_second = in_second;
-    push_count  = in_count;
-    if (from_input) begin
-      push_first = in_second;
-      push_count = in_count - 2'd1;
-    end
-  end
+  assign push_first  = bypass_open ? in_second : in_first;
+  assign push_second = in_second;
+  assign push_count  = in_count - 2'(from_input);
 
   always_comb begin
     out_end_d = from_queue ? entry_q[head_q] : in_first;
     out_tag_d = tag_q[out_end_d.slot];
-    if (from_input && alloc_valid_i && (alloc_slot_i == in_first.slot)) begin
+    if (bypass_open && alloc_valid_i && (alloc_slot_i == in_first.slot)) begin
       out_tag_d = alloc_tag_i;
     end
   end
@@ -224,7 +221,7 @@ module ttc_rt_resp
   end
 
   always_ff @(posedge clk_i) begin
-    if (out_load) begin
+    if (out_free) begin
       out_end_q <= out_end_d;
       out_tag_q <= out_tag_d;
     end
