@@ -973,7 +973,14 @@ module tb_rt;
     int unsigned gaps[3] = '{0, 4, 40};
     foreach (case_dirs[i]) cases.push_back(load_case(case_dirs[i]));
     for (int round = 0; round < 2; round++) begin
-      cases.shuffle();
+      for (int i = cases.size() - 1; i > 0; i--) begin
+        int unsigned j;
+        rt_case      swap;
+        j        = rng.below(i + 1);
+        swap     = cases[i];
+        cases[i] = cases[j];
+        cases[j] = swap;
+      end
       foreach (cases[i]) begin
         string m;
         string r;
