@@ -193,7 +193,9 @@ module ttc_fp_dot2
   assign shifted_c = shifted_zero ? '0 : {1'b1, c_i.fraction};
   assign shifted_d = shifted_zero ? '0 : {1'b1, d_i.fraction};
 
-  ttc_fp_mul u_fixed_mul (
+  ttc_fp_mul #(
+    .CarrySave(1'b1)
+  ) u_fixed_mul (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .en_i           (datapath_en1),
@@ -204,7 +206,9 @@ module ttc_fp_dot2
     .product_o      (fixed_product)
   );
 
-  ttc_fp_mul u_shifted_mul (
+  ttc_fp_mul #(
+    .CarrySave(1'b1)
+  ) u_shifted_mul (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .en_i           (datapath_en1),

@@ -88,7 +88,9 @@ module ttc_fp_ext_mul
 
   logic [ProdWidth-1:0] product;
 
-  ttc_fp_mul u_mul (
+  ttc_fp_mul #(
+    .CarrySave(1'b1)
+  ) u_mul (
     .clk_i          (clk_i),
     .rst_ni         (rst_ni),
     .en_i           (datapath_en1),
