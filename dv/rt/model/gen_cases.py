@@ -830,6 +830,40 @@ def case_errors():
         ray = rays.add((F32_ZERO, f32(-0.5), F32_ZERO), up, root=roots["self_loop"])
         case.expect(ray, BOTH, error=model.ERR_STEP_LIMIT)
 
+    # Invalid rays with an empty root and with a leaf root
+    for root in (0x00000000, 0xC0FFEE00, six, roots["hit_leaf"]):
+        for _ in range(2):
+            ray = rays.add((F32_ZERO, f32(-0.5), F32_QNAN), up, root=root)
+            case.expect(ray, BOTH, error=model.ERR_INVALID)
+            ray = rays.add((F32_ZERO, f32(-0.5), F32_ZERO), (F32_NEG_ZERO, F32_ZERO, F32_ZERO),
+                           root=root)
+            case.expect(ray, BOTH, error=model.ERR_INVALID)
+
+    # Two error beats of one node burst, back to back
+    for first in (1, 2):
+        root, leaves = fault_tree(case, rng)
+        case.faults.resp[ref_address(root) + 32 * first] = "slverr"
+        case.faults.resp[ref_address(root) + 32 * (first + 1)] = "decerr"
+        for _ in range(3):
+            ref, triangles = rng.choice(leaves)
+            ray = rays.aimed(random_point(rng, 8), point_in(rng.choice(triangles), rng), root)
+            case.expect(ray, BOTH, error=model.ERR_MEMORY)
+
+    # RLAST faults on later beats of a burst whose triangle 0 already hit
+    for fault in ("rlast_missing", "rlast_early"):
+        triangles = long_leaf_triangles(rng, 4, 0)
+        ref = case.leaf(triangles)
+        if fault == "rlast_missing":
+            case.faults.rlast_missing.add(ref_address(ref))
+        else:
+            case.faults.rlast_early[ref_address(ref)] = 6
+        for root in (ref, case.node([0, 0, ref, 0])):
+            for _ in range(2):
+                origin = (f32(rng.uniform(-0.5, 0.5)), f32(rng.uniform(-0.5, 0.5)), F32_ZERO)
+                ray = rays.add(origin, up, root=root)
+                case.expect(ray, BOTH, occluded=1, error=model.ERR_NONE,
+                            triangle=ref_address(ref))
+
     traffic(40)
     rays.shuffle()
     return case
