@@ -245,11 +245,12 @@ module ttc_fp_dot2
   );
 
   // A subtraction whose c x d lost bits drops the carry and keeps them as
-  // sticky
+  // sticky. The aligned c x d is inverted here for a subtraction, so the
+  // subtract flag reaches no adder input in the next stage.
   always_comb begin
     stage2_d              = '0;
     stage2_d.fixed        = fixed_product;
-    stage2_d.aligned      = aligned;
+    stage2_d.aligned      = stage1_q.subtract ? ~aligned : aligned;
     stage2_d.sticky       = guard || sticky;
     stage2_d.carry        = stage1_q.subtract && !(guard || sticky);
     stage2_d.field_exp    = stage1_q.field_exp;
@@ -279,9 +280,10 @@ module ttc_fp_dot2
   logic [CountBits-1:0] lead_zeros;
 
   ttc_fp_add #(
-    .ProductBits (ProdWidth),
-    .FieldBits   (FieldBits),
-    .CountBits   (CountBits)
+    .ProductBits  (ProdWidth),
+    .FieldBits    (FieldBits),
+    .CountBits    (CountBits),
+    .Complemented (1'b1)
   ) u_add (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

@@ -142,11 +142,13 @@ module ttc_fp_ext_add
     .sticky_o      (sticky)
   );
 
-  // A subtraction whose b lost bits drops the carry and keeps them as sticky
+  // A subtraction whose b lost bits drops the carry and keeps them as sticky.
+  // The aligned b is inverted here for a subtraction, so the subtract flag
+  // reaches no adder input in the next stage.
   always_comb begin
     stage1_d              = '0;
     stage1_d.fixed        = {1'b1, a_i.fraction};
-    stage1_d.aligned      = aligned;
+    stage1_d.aligned      = subtract ? ~aligned : aligned;
     stage1_d.sticky       = guard || sticky;
     stage1_d.carry        = subtract && !(guard || sticky);
     stage1_d.field_exp    = clamped ? wide_exp_t'(b_i.exponent) : top_exp;
@@ -176,9 +178,10 @@ module ttc_fp_ext_add
   logic [CountBits-1:0] lead_zeros;
 
   ttc_fp_add #(
-    .ProductBits (SigWidth),
-    .FieldBits   (FieldBits),
-    .CountBits   (CountBits)
+    .ProductBits  (SigWidth),
+    .FieldBits    (FieldBits),
+    .CountBits    (CountBits),
+    .Complemented (1'b1)
   ) u_add (
     .clk_i        (clk_i),
     .rst_ni       (rst_ni),

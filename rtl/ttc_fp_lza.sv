@@ -7,7 +7,9 @@ module ttc_fp_lza
   import ttc_fp_pkg::*;
 #(
   parameter int unsigned FieldBits = FieldWidth,
-  parameter int unsigned CountBits = CountWidth
+  parameter int unsigned CountBits = CountWidth,
+  // Complemented takes b already inverted for a subtraction
+  parameter bit          Complemented = 1'b0
 ) (
   // Clock, reset and qualifier of the assertions only
   input  logic                 clk_i,
@@ -26,6 +28,7 @@ module ttc_fp_lza
   // For a - b the first set indicator bit marks the leading one of |a - b| or
   // the bit above it, whichever sign the difference has. For a + b the OR of
   // the operands, moved up one place, gives the same one-bit bound.
+  logic [FieldBits-1:0] inverse;
   logic [FieldBits-1:0] greater;
   logic [FieldBits-1:0] smaller;
   logic [FieldBits-1:0] equal_above;
@@ -36,9 +39,10 @@ module ttc_fp_lza
   logic [FieldBits-1:0] either;
   logic [FieldBits-1:0] indicator;
 
-  assign greater       = a_i & ~b_i;
-  assign smaller       = ~a_i & b_i;
-  assign equal_above   = {1'b1, ~(a_i[FieldBits-1:1] ^ b_i[FieldBits-1:1])};
+  assign inverse       = Complemented ? b_i : ~b_i;
+  assign greater       = a_i & inverse;
+  assign smaller       = ~a_i & ~inverse;
+  assign equal_above   = {1'b1, a_i[FieldBits-1:1] ^ inverse[FieldBits-1:1]};
   assign greater_below = {greater[FieldBits-2:0], 1'b0};
   assign smaller_below = {smaller[FieldBits-2:0], 1'b0};
 
@@ -75,10 +79,12 @@ module ttc_fp_lza
 
   // verilog_format: off
 `ifndef SYNTHESIS
+  logic [FieldBits-1:0] b;
   logic [FieldBits-1:0] exact;
   logic [CountBits-1:0] exact_count;
 
-  assign exact       = !subtract_i ? a_i + b_i : (a_i > b_i) ? a_i - b_i : b_i - a_i;
+  assign b           = (Complemented && subtract_i) ? ~b_i : b_i;
+  assign exact       = !subtract_i ? a_i + b : (a_i > b) ? a_i - b : b - a_i;
   assign exact_count = leading_zeros(exact);
 
   a_bound : assert property (@(posedge clk_i) disable iff (!rst_ni)
