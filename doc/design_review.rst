@@ -188,3 +188,39 @@ LR-07  Slot 2 is complete while slots 0 and 1 hold a     Serious   Complete slot
        is taken, so slot 2 is never offered while the
        stream lasts
 =====  =================================================  ========  ==========================================  ==========================================
+
+5. Shadow-Ray Traversal Unit
+============================
+
+The plan of the traversal unit was reviewed in the same way before its RTL was
+written. The reviewer also recomputed the R channel use at a 64-cycle memory,
+the setup rate, the three latency limits, the ports of the stack and ray data
+RAMs and the queue bounds, found them feasible, and found the watertightness
+argument sound. Every finding below changed the plan. The findings are listed
+in the following table.
+
+=====  =================================================  ========  ==========================================  ==========================================
+ID     Failing case                                       Severity  Fix                                         Test or run
+=====  =================================================  ========  ==========================================  ==========================================
+RR-01  Slots 0 and 1 each fetch a one-triangle leaf and   Serious   The triangle pipeline takes a beat in       test-rt-rr01 and test-rt-small-rr01
+       memory interleaves their beats, first beats in               every cycle. The first beat's part leaves   (second beats of several IDs in
+       cycles 100 and 101, second beats in 102 and 103.             its results per slot and the second         consecutive cycles), test-rt-stream,
+       A triangle pipeline that takes one triangle                  beat's part completes the test. The two     test-rt-arith-tri-rate and
+       every two cycles is busy in 103, RREADY is always            parts share operators, because one beat     test-rt-arith-tri (interleaved slots)
+       high and nothing queues the beat, so slot 1's                arrives per cycle
+       triangle is lost and the slot hangs
+RR-02  d = (2^-140, 0, 0) is a valid ray, but its         Serious   Inside the tests every value has a 24-bit   test-rt-arith-box-touch (touched boxes
+       reciprocal overflows binary32, so the x entry of             significand and a 12-bit exponent, so       with subnormal, tiny and largest-finite
+       a box at x = 2^-14 is +inf and the touched box is            nothing overflows or underflows for finite  values, none rejected), test-rt-arith-box,
+       rejected. A lower bound of 2^127 with the origin             inputs and the relative margin of 2^-21     test-rt-arith-rcp, test-rt-arith-tri
+       at -2^127 overflows the subtraction, slab                    holds. An infinite direction component is   (largest finite vertices), test-rt-errors
+       distances near 2^-150 round to 0, and an                     an invalid ray                              (invalid rays)
+       infinite direction component gives NaN shear
+       constants
+RR-03  Slot 3's 8-beat leaf: triangle 0 hits and beat 5   Minor     The order of the burst decides. An error    test-rt-rr03-back-to-back and
+       carries SLVERR 3 cycles after beat 2, before the             travels as a mark with its beat's latency,  test-rt-rr03-far-apart at both sizes
+       hit leaves the pipeline, and the ray ends as a               the first of a hitting triangle and an      (error beat before, on and after the
+       memory error. With the beats 30 cycles apart the             error beat in the burst ends the ray, and   hitting triangle), test-rt-errors
+       hit responds first and the error beat then gives             anything of an ended ray is dropped and
+       a second response                                            counted, never a second response
+=====  =================================================  ========  ==========================================  ==========================================
