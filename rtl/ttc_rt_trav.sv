@@ -431,7 +431,7 @@ module ttc_rt_trav
           s1_ref      = first_ref(s1_top_q);
           s1_top_next = drop_first(s1_top_q);
         end else if (s1_depth_q != '0) begin
-          // Pop the record below, whose first reference stage 2 takes
+          // Pop the record below for the second stage
           s1_action     = ActFetchRam;
           s1_ram_ce     = 1'b1;
           s1_ram_level  = level_t'(s1_depth_q - rt_depth_t'(1));
