@@ -10,6 +10,7 @@ RT_TB         := dv/rt/rt.f
 RT_CASE_DIR   = $(BUILD)/rt/cases
 RT_SMALL_DEF  := +define+TTC_RT_CFG_SMALL
 RT_SEEDS      := 1 2 3
+RT_COMMA      := ,
 
 # Cases of both sizes, each run as it is with random latency, interleaving,
 # AR and response backpressure
@@ -79,11 +80,14 @@ $(eval $(call rt_pair,long_leaf,\
 # Random, reset and backpressure tests
 # ============================================================================
 
+# Each seed runs its own random scene and the error case, twice each, with
+# memory, port and gap modes drawn from the seed
+
 define rt_random_rule
 test-rt-random-seed$(1): rt-cases
-	$$(call sim_test,rt-random-seed$(1),$(RT_TB),tb_rt,$(1),+test=random +seed=$(1) +cases=$(RT_CASE_DIR)/random_seed$(1))
+	$$(call sim_test,rt-random-seed$(1),$(RT_TB),tb_rt,$(1),+test=random +seed=$(1) +cases=$(RT_CASE_DIR)/random_seed$(1)$$(RT_COMMA)$(RT_CASE_DIR)/errors)
 test-rt-small-random-seed$(1): rt-cases
-	$$(call sim_test,rt-small-random-seed$(1),$(RT_TB),tb_rt,$(1),$(RT_SMALL_DEF) +test=random +seed=$(1) +cases=$(RT_CASE_DIR)/random_seed$(1))
+	$$(call sim_test,rt-small-random-seed$(1),$(RT_TB),tb_rt,$(1),$(RT_SMALL_DEF) +test=random +seed=$(1) +cases=$(RT_CASE_DIR)/random_seed$(1)$$(RT_COMMA)$(RT_CASE_DIR)/errors)
 endef
 $(foreach s,$(RT_SEEDS),$(eval $(call rt_random_rule,$(s))))
 
