@@ -338,22 +338,22 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
 | Protocol models of the global ordering and fence rules | no error found. Message model 5,774,348 states in 132 s, pipeline model 10,777,596 states in 96 s, 4 min 8 s in all | each within 5 minutes, no error | `make model` |
 | Planted faults of the protocol models | 9 of 9 give a counterexample (a read past an outstanding write, a store counted down on its last-issued sector's B, the check and the allocation in different stages, a fence that counts later requests, and five more) | every fault gives a counterexample | `make model-faults` |
 | Mutants of the load-store unit | 30 rows, 30 killed by the top-level mutant test | every mutant killed or proved | `make mutants-ci UNITS="lsu_intake lsu_smem lsu_coalesce lsu_track lsu_axi lsu_gather lsu_wb lsu_csr"` |
-| Line coverage of the unit's RTL, small-size tests | 98.3% (832 of 846) | at least 90% | `make coverage` |
-| Branch coverage, same runs | 92.9% (224 of 241) | at least 90% | `make coverage` |
-| Functional cover points | 95 of 95 bins | unreached bins listed with reasons | `make coverage` |
+| Line coverage of the unit's RTL, small-size tests | 98.4% (864 of 878) | at least 90% | `make coverage-lsu` |
+| Branch coverage, same runs | 93.2% (234 of 251) | at least 90% | `make coverage-lsu` |
+| Functional cover points | 95 of 95 bins | unreached bins listed with reasons | `make coverage-lsu` |
 | One writeback per load and fence, none for a store, no ID reused while outstanding, every response frees its own entry, proof configuration | proved by k-induction (depth 3), covers reach a conflict replay, a hazard stall, a full table, a fence completion and an error response | proved | `make formal-lsu-order` |
-| No read past an outstanding write to its sector, no write past any access to it, a fence only after its warp's earlier accesses | proved by k-induction (depth 3) in 353 s | proved | `make formal-lsu-hazard` |
+| No read past an outstanding write to its sector, no write past any access to it, a fence only after its warp's earlier accesses | proved by k-induction (depth 3) in 508 s of processor time (known issues) | proved | `make formal-lsu-hazard` |
 | One access per bank per cycle, and exactly max(1, conflict degree) passes | proved by k-induction (depth 3) | proved | `make formal-lsu-smem` |
 | Completion bound of loads and fences (datasheet Section 9.1) and the round-robin turns it rests on, proof configuration with response wait 3, AXI ready wait 1 and writeback wait 1 | bounded at depth 12, because the induction step fails after a second attempt (known issues). Covers reach a fence completion, a conflict replay, a hazard stall, an error response and a full table by step 10 | proved | `make formal-lsu-progress` |
 | Planted faults of the proofs | 25 of 25 caught | every fault caught | `make formal-lsu-faults` |
-| Synthesis, full size, ASAP7 RVT slow corner | 295,503 cells (32 fakeram7_256x32 macros), 54,286 um2, met with 12 ps by the layout estimate. Before repair the worst path (stage M of the coalescer through the allocation into the intake's epoch counts) misses by 182.5 ps, the gather slots by 56.7 ps and the store merge into the AXI queue by 43.8 ps (known issues) | 400 MHz, no path missing 2,500 ps before repair | `make synth-lsu` |
+| Synthesis, full size, ASAP7 RVT slow corner | 305,871 cells (32 fakeram7_256x32 macros), 54,511 um2, met with 7 ps by the layout estimate (known issues). Before repair every path meets, the worst (intake stage into the coalescer's instruction queue) with 58.9 ps, the worst into the gather slots with 225.3 ps and into the AXI queues with 305.3 ps | 400 MHz, no path missing 2,500 ps before repair | `make synth-lsu` |
 | Layout of the shared memory with its 32 bank macros, full size | setup +703.9 (WC) and +930.8 (BC), hold +11.6 and +11.5, 164,535 cells placed, 30,547 um2 | no negative slack | `make pnr-lsu_smem` |
-| Layout of the coalescer, full size | setup +255.5 and +1083.9, hold +23.3 and +10.4, 90,164 cells placed | no negative slack | `make pnr-lsu_coalesce` |
+| Layout of the coalescer, full size | setup +746.4 and +1113.0, hold +19.5 and +11.1, 88,861 cells placed | no negative slack | `make pnr-lsu_coalesce` |
 | Layout of the gather slots, full size | setup +704.2 and +1215.7, hold +23.2 and +13.1, 85,194 cells placed | no negative slack | `make pnr-lsu_gather` |
-| Layout of the whole block at the small size with its 8 bank macros | setup +485.0 (WC) and +923.2 (BC), hold +32.1 and +12.0, 66,298 cells placed, 11,632 um2 on a 180 by 180 um die | routed, no DRC violation, no negative slack | `make pnr-lsu_small` |
-| Layout of the intake, outstanding table, AXI master, writeback and registers, full size, and of the small shared memory with 8 macros | worst setup +114.3 (intake, WC), worst hold +10.4 (coalescer, BC) over all LSU runs | no negative slack | `make pnr-lsu` |
+| Layout of the whole block at the small size with its 8 bank macros | setup +495.1 (WC) and +913.3 (BC), hold +26.8 and +11.6, 64,619 cells placed, 11,574 um2 on a 180 by 180 um die | routed, no DRC violation, no negative slack | `make pnr-lsu_small` |
+| Layout of the intake, outstanding table, AXI master, writeback and registers, full size, and of the small shared memory with 8 macros | worst setup +105.9 (intake, WC), worst hold +11.1 (coalescer, BC) over all LSU runs | no negative slack | `make pnr-lsu` |
 | Every LSU layout run, 10 runs | every net routed, 0 router DRC violations, every port with a minimum and a maximum delay | | `make pnr-lsu` |
-| Equivalence of the 10 routed netlists against the RTL | 10 of 10 proved. lsu_small, lsu_smem, lsu_smem_small, lsu_gather and lsu_csr were proved on the current RTL, and the five other runs hold no module that changed since their proof | every netlist proved | `make equiv-lsu` |
+| Equivalence of the 10 routed netlists against the RTL | 10 of 10 proved. lsu_small, lsu_smem, lsu_smem_small, lsu_intake, lsu_coalesce and lsu_track were laid out and proved on the current RTL, and lsu_gather, lsu_axi, lsu_wb and lsu_csr hold no module that changed since their proof | every netlist proved | `make equiv-lsu` |
 | Gate-level random test, small synthesized netlist | pass, 29,956 cycles and 1,979 writebacks | pass | `make gate-lsu` |
 | Reset from unknown values, small synthesized netlist | every control output known after reset (1,456 checks) | every control output known | `make gate-lsu` |
 | Gate-level random and reset tests, routed small block | pass, 29,956 cycles and 1,979 writebacks as in RTL, 1,456 reset checks | pass | `make gate-lsu-routed` |
@@ -530,23 +530,27 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
   (5,191 cycles against a slowest load of 148 in that test), so it catches
   starvation but not moderate unfairness, and the fence bound is checked by
   the checker only.
-- In the CI run the formal-lsu-hazard proof took 5.1 minutes, over the 5
+- In the last CI run, on the RTL before the coalescer's count events were
+  registered, the formal-lsu-hazard proof took 5.1 minutes, over the 5
   minutes aimed at for each proof, and the bounded run of formal-lsu-progress
   3.8 minutes.
-- Before repair, `make synth-lsu` misses the clock by 182.5 ps on the path from
-  stage M of the coalescer through the hazard check and the allocation into
-  the intake's epoch counts, by 56.7 ps in the gather slots and by 43.8 ps in
-  the store merge into the AXI queue. After repair the estimate meets the
-  clock by 12 ps. The same RTL of those units gave +8.3 ps before this
-  release's changes to other units, so the result moves with the rest of the
-  netlist. No RTL fix was tried, and paths between units at full size are
-  timed only by this estimate.
-- The small whole block (53,173 cells) is past the 40,000 cells of one layout
+- `make synth-lsu` meets the clock before repair, but its layout estimate
+  meets it by 7 ps only, on the path from stage M of the coalescer through
+  the hazard check and the allocation into a gather slot's read count, which
+  meets before repair and loses its margin to the fan-out of the allocation.
+  Paths between units at full size are timed only by this estimate, which
+  moves with the rest of the netlist (12 ps and 8.3 ps on earlier RTL).
+- On the current RTL `make formal-lsu-hazard` took 508 s of processor time
+  (25 minutes of wall time at a load average near 20), against 353 s of wall
+  time before the count events were registered, so it is likely to stay over
+  the 5 minutes. Its CI time on the current RTL was not measured.
+- The small whole block (52,396 cells) is past the 40,000 cells of one layout
   run and is laid out at that reduced size (lsu_small), as the rule allows.
   Its routed netlist is proved with the checker's control rule off, as
   top_small is, because with the rule on the checker gives no answer on the
   reset synchronizer, so glitches on its clock and clears are not checked. Two
-  layouts of the same netlist gave +505.8 and +485.0 ps of setup slack at WC.
+  layouts of an earlier netlist gave +505.8 and +485.0 ps of setup slack at
+  WC, and the current one +495.1 ps.
 - The RTL of every global-path unit was started after both protocol models had
   run but before the pipeline model had been cut down to finish within five
   minutes.
