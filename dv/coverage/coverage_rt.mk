@@ -51,28 +51,35 @@ COV_RT_FULL_ARGS_rr03_far_apart    = +test=case +mem=far +cases=$(COV_RT_CASES)/
 COV_RT_FULL_ARGS_long_leaf         = +test=case +cases=$(COV_RT_CASES)/long_leaf_full
 COV_RT_FULL_ARGS_stream            = +test=stream +cases=$(COV_RT_CASES)/stream
 
+# Each random run takes its seed's scene and the error case
+COV_RT_COMMA        := ,
+cov_rt_random_cases  = +cases=$(COV_RT_CASES)/random_seed$(1)$(COV_RT_COMMA)$(COV_RT_CASES)/errors
+
 cov_rt_args      = $(or $(COV_RT_ARGS_$(1)),+test=case +cases=$(COV_RT_CASES)/$(1))
 cov_rt_full_args = $(or $(COV_RT_FULL_ARGS_$(1)),$(call cov_rt_args,$(1)))
 
 # Every top-level test of the small size, and the random test with each seed.
 # The latency tests time single rays one after another, take a fifth of the
-# run time and reach no line, branch or bin that the others leave.
-COV_RT_TESTS      ?= $(filter-out latency_ar latency_node latency_tri,$(RT_CASE_NAMES) $(RT_DIRECTED))
+# run time and reach no line, branch or bin that the others leave. The random
+# and reset tests run longest, so they are started first.
+COV_RT_TESTS      ?= reset_traffic \
+                     $(filter-out latency_ar latency_node latency_tri reset_traffic,\
+                       $(RT_CASE_NAMES) $(RT_DIRECTED))
 COV_RT_SEEDS      ?= $(RT_SEEDS)
 COV_RT_FULL_TESTS ?= $(RT_CASE_NAMES) $(RT_DIRECTED) stream
 
 COV_DATA :=
+$(foreach s,$(COV_RT_SEEDS),$(eval $(call cov_run,rt-small-random-seed$(s),rt-small,tb_rt,\
+  +test=random +seed=$(s) $(call cov_rt_random_cases,$(s)),$(COV_RT_STAMP))))
 $(foreach t,$(COV_RT_TESTS),$(eval $(call cov_run,rt-small-$(t),rt-small,tb_rt,\
   $(call cov_rt_args,$(t)) +seed=$(COV_SEED),$(COV_RT_STAMP))))
-$(foreach s,$(COV_RT_SEEDS),$(eval $(call cov_run,rt-small-random-seed$(s),rt-small,tb_rt,\
-  +test=random +seed=$(s) +cases=$(COV_RT_CASES)/random_seed$(s),$(COV_RT_STAMP))))
 COV_RT_SMALL_DATA := $(COV_DATA)
 
 COV_DATA :=
 $(foreach t,$(COV_RT_FULL_TESTS),$(eval $(call cov_run,rt-full-$(t),rt-full,tb_rt,\
   $(call cov_rt_full_args,$(t)) +seed=$(COV_SEED),$(COV_RT_STAMP))))
 $(foreach s,$(COV_RT_SEEDS),$(eval $(call cov_run,rt-full-random-seed$(s),rt-full,tb_rt,\
-  +test=random +seed=$(s) +cases=$(COV_RT_CASES)/random_seed$(s),$(COV_RT_STAMP))))
+  +test=random +seed=$(s) $(call cov_rt_random_cases,$(s)),$(COV_RT_STAMP))))
 COV_RT_FULL_DATA := $(COV_DATA)
 
 COV_DATA :=
