@@ -75,10 +75,12 @@ module ttc_fp_dot2
   logic     valid2_q;
   logic     valid3_q;
   logic     valid4_q;
+  logic     valid5_q;
   control_t control_d;
   control_t control1_q;
   control_t control2_q;
   control_t control3_q;
+  control_t control4_q;
   stage1_t  stage1_d;
   stage1_t  stage1_q;
   stage2_t  stage2_d;
@@ -321,8 +323,11 @@ module ttc_fp_dot2
   end
 
   // ==========================================================================
-  // Stage 4: round
+  // Stages 4 and 5: normalize, then round
   // ==========================================================================
+
+  // The normalized field is registered inside the rounding part, because the
+  // shift count's fan-out alone took a quarter of the cycle.
 
   fp_ext_t rounded;
 
@@ -330,7 +335,8 @@ module ttc_fp_dot2
     .MagnitudeBits (FieldBits),
     .ShiftBits     (CountBits),
     .ExponentBits  (ExpBitsW),
-    .Extended      (1'b1)
+    .Extended      (1'b1),
+    .Pipelined     (1'b1)
   ) u_round (
     .clk_i       (clk_i),
     .rst_ni      (rst_ni),
@@ -348,10 +354,17 @@ module ttc_fp_dot2
   );
 
   assign datapath_en4 = valid3_q && !control3_q.special;
-  assign value_d      = control3_q.special ? control3_q.special_value : rounded;
 
   always_ff @(posedge clk_i) begin
     if (valid3_q) begin
+      control4_q <= control3_q;
+    end
+  end
+
+  assign value_d = control4_q.special ? control4_q.special_value : rounded;
+
+  always_ff @(posedge clk_i) begin
+    if (valid4_q) begin
       value_q <= value_d;
     end
   end
@@ -366,15 +379,17 @@ module ttc_fp_dot2
       valid2_q <= 1'b0;
       valid3_q <= 1'b0;
       valid4_q <= 1'b0;
+      valid5_q <= 1'b0;
     end else begin
       valid1_q <= valid_i;
       valid2_q <= valid1_q;
       valid3_q <= valid2_q;
       valid4_q <= valid3_q;
+      valid5_q <= valid4_q;
     end
   end
 
-  assign valid_o = valid4_q;
+  assign valid_o = valid5_q;
   assign value_o = value_q;
 
   // ==========================================================================
@@ -388,7 +403,7 @@ module ttc_fp_dot2
     else $error("sum of products missing %0d cycles after its operands", Dot2Latency);
 
   a_hold : assert property (@(posedge clk_i) disable iff (!rst_ni)
-    !valid3_q |=> $stable(value_o))
+    !valid4_q |=> $stable(value_o))
     else $error("sum of products changed without an operation");
 
   a_known : assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -161,7 +161,7 @@ package ttc_fp_pkg;
   // verilog_format: off
   localparam int unsigned ExtAddLatency = 4;
   localparam int unsigned ExtMulLatency = 3;
-  localparam int unsigned Dot2Latency   = 4;
+  localparam int unsigned Dot2Latency   = 5;
   localparam int unsigned RcpLatency    = 5;
   // verilog_format: on
 
