@@ -62,10 +62,26 @@ UNITS = {
     "lsu_gather":   ((1, 2), ["ttc_lsu_gather.sv"], ["lsu"]),
     "lsu_wb":       ((1, 1), ["ttc_lsu_wb.sv"], ["lsu"]),
     "lsu_csr":      ((1, 0), ["ttc_lsu_csr.sv"], ["lsu"]),
+    # Traversal unit, 30 rows of its own. The control share sits in the units
+    # around the test pipelines, which its top-level mutant test runs, and the
+    # data share in the arithmetic, which its unit testbenches run.
+    "rt_intake":    ((3, 2), ["ttc_rt_intake.sv", "ttc_rt_setup.sv"], ["rt"]),
+    "rt_fetch":     ((4, 1), ["ttc_rt_fetch.sv"], ["rt"]),
+    "rt_trav":      ((5, 2), ["ttc_rt_trav.sv"], ["rt"]),
+    "rt_resp":      ((2, 1), ["ttc_rt_resp.sv"], ["rt"]),
+    "rt_csr":       ((1, 1), ["ttc_rt_csr.sv"], ["rt"]),
+    "rt_box":       ((0, 2), ["ttc_rt_box*.sv"], ["rt_box_core", "rt"]),
+    "rt_tri":       ((0, 3), ["ttc_rt_tri*.sv"], ["rt_tri_core", "rt"]),
+    "rt_fp":        ((0, 3), ["ttc_fp_ext_*.sv", "ttc_fp_dot2.sv", "ttc_fp_rcp.sv"],
+                     ["rt_tri_core", "rt_rcp"]),
 }
 
 # Test names that run a shared testbench with other plusargs, and its file list
 TEST_LISTS = {"simt_apb": "simt"}
+
+# Testbenches whose file list is not dv/NAME/NAME.f
+TEST_FILES = {"rt_box_core": "dv/rt/arith/box_core.f", "rt_tri_core": "dv/rt/arith/tri_core.f",
+              "rt_rcp": "dv/rt/arith/rcp.f"}
 
 # ============================================================================
 # Operators and line classes
@@ -188,7 +204,7 @@ def read_rows(path):
 def unit_test(relative, tests):
     for name in tests:
         folder = TEST_LISTS.get(name, name)
-        if relative in sources_of(f"dv/{folder}/{folder}.f"):
+        if relative in sources_of(TEST_FILES.get(name, f"dv/{folder}/{folder}.f")):
             return f"tb_{name}"
     return "tb_top"
 

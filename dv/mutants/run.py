@@ -37,7 +37,18 @@ TESTS = {
     "tb_simt_apb": ("dv/simt/simt.f",         1, "+test=apb +seed=1"),
     "tb_simt_macros": ("dv/simt/simt_macros.f", 1, "+test=random +seed=1"),
     "tb_lsu":      ("dv/lsu/lsu.f",           1, "+test=mutant +seed=1"),
+    "tb_rt":       ("dv/rt/rt.f",             1, "+test=case +inject=3 +seed=1 +cases=" + ",".join(
+        "{rtcases}/" + name for name in ("errors", "error_order", "stack_limit", "step_limit",
+                                         "root_kinds", "rr03_full", "long_leaf_full",
+                                         "random_seed2", "closed_mesh"))),
+    "tb_rt_box_core": ("dv/rt/arith/box_core.f", 1, "+vectors={rtarith}/box.hex"),
+    "tb_rt_tri_core": ("dv/rt/arith/tri_core.f", 1, "+vectors={rtarith}/tri.hex"),
+    "tb_rt_rcp":      ("dv/rt/arith/rcp.f",      1, "+vectors={rtarith}/rcp.hex"),
 }
+
+# Tests that read the traversal unit's cases or arithmetic vectors
+RT_TESTS = {"tb_rt": "rt_cases", "tb_rt_box_core": "rt_arith", "tb_rt_tri_core": "rt_arith",
+            "tb_rt_rcp": "rt_arith"}
 
 # Tests that share a testbench with another plusarg or file list
 TOPS = {"tb_simt_apb": "tb_simt", "tb_simt_macros": "tb_simt"}
@@ -125,11 +136,11 @@ def execute(command, cwd, log_path, timeout):
             return None
 
 
-def simulate(directory, test, template, vectors, timeout):
+def simulate(directory, test, template, inputs, timeout):
     """Return (outcome, seconds, reason), outcome pass, fail, no build, timeout or error."""
     filelist, seed, args = TESTS[test]
     command = template.format(filelist="files.f", top=TOPS.get(test, test), seed=seed,
-                              args=args.format(vectors=vectors))
+                              args=args.format(**inputs))
     start = time.monotonic()
     status = execute(command, directory, directory / "sim.log", timeout)
     seconds = time.monotonic() - start
@@ -175,8 +186,9 @@ def run_job(job, arguments):
     line = prepare(directory, test, row)
     if isinstance(line, tuple):
         return job, (line[0], 0.0, line[1])
-    outcome, seconds, reason = simulate(directory, test, arguments.sim, arguments.vectors,
-                                        arguments.timeout)
+    inputs = {"vectors": arguments.vectors, "rtcases": arguments.rt_cases,
+              "rtarith": arguments.rt_arith}
+    outcome, seconds, reason = simulate(directory, test, arguments.sim, inputs, arguments.timeout)
     if row and line != int(row["line"]):
         reason = f"(now line {line}) {reason}"
     return job, (outcome, seconds, reason)
@@ -191,13 +203,16 @@ def main():
     parser.add_argument("--sim", required=True, help="simulation command template")
     parser.add_argument("--units", default="", help="units to run, all when empty")
     parser.add_argument("--vectors", default="", help="vector file of tb_spipe")
+    parser.add_argument("--rt-cases", default="", help="case folder of tb_rt")
+    parser.add_argument("--rt-arith", default="", help="vector folder of the arithmetic tests")
     parser.add_argument("--build", type=pathlib.Path, default=ROOT / "build" / "mutants")
     parser.add_argument("--jobs", type=int, default=os.cpu_count())
     parser.add_argument("--timeout", type=int, default=600, help="wall-clock seconds a run")
     arguments = parser.parse_args()
     arguments.build = arguments.build.resolve()
-    if arguments.vectors:
-        arguments.vectors = str(pathlib.Path(arguments.vectors).resolve())
+    for name in ("vectors", "rt_cases", "rt_arith"):
+        if getattr(arguments, name):
+            setattr(arguments, name, str(pathlib.Path(getattr(arguments, name)).resolve()))
 
     rows = read_tsv(HERE / "mutants.tsv")
     waivers = {entry["id"]: entry["reason"].strip() for entry in read_tsv(HERE / "waivers.tsv")}
@@ -223,6 +238,10 @@ def main():
     tests = sorted({row["test"] for row in selected}, key=list(TESTS).index)
     if "tb_spipe" in tests and not pathlib.Path(arguments.vectors or "-").is_file():
         problems.append("tb_spipe rows need --vectors with an existing file")
+    for test in tests:
+        if test in RT_TESTS and not pathlib.Path(getattr(arguments, RT_TESTS[test]) or "-").is_dir():
+            problems.append(f"{test} rows need --{RT_TESTS[test].replace('_', '-')} "
+                            "with an existing folder")
     if not selected:
         problems.append("no rows selected")
     if problems:
