@@ -15,10 +15,11 @@ export SDC_FILE        = $(PROJECT_DIR)/syn/ttc_top.sdc
 RTL_FILES  := $(shell grep -E '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_full.f)
 SIMT_FILES := $(shell grep -E '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_simt_full.f)
 LSU_FILES  := $(shell grep -E '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_lsu_full.f)
+RT_FILES   := $(shell grep -hE '^rtl/.*\.sv$$' $(PROJECT_DIR)/rtl/ttc_fp_ext.f $(PROJECT_DIR)/rtl/ttc_rt_full.f)
 
 export VERILOG_FILES = $(addprefix $(PROJECT_DIR)/,$(RTL_FILES))
 
-# The operand collector's RAM macro, unless a run names another
+# The operand collector's RAM macro, unless a run names others
 MACRO_NAME = fakeram7_256x32
 
 # ============================================================================
@@ -285,12 +286,88 @@ export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/syn/lsu_smem_macros.tcl
 endif
 
 # ============================================================================
+# Traversal unit runs
+# ============================================================================
+
+RT_SOURCES := $(addprefix $(PROJECT_DIR)/,$(RT_FILES))
+
+# The whole unit is past 40,000 cells at full size, so it is laid out whole at
+# the small size and unit by unit at full size. The 1r1w buffers map to the
+# register file macros and the stack to the single-port macros.
+ifeq ($(PNR_RUN),rt_small)
+export DESIGN_NAME      = ttc_rt_top
+export VERILOG_FILES    = $(RT_SOURCES)
+export VERILOG_DEFINES  = -D TTC_RT_CFG_SMALL -D TTC_ASAP7_MACROS
+export CORE_UTILIZATION = 40
+export MACRO_USE        = 1
+MACRO_NAME              = fakeregfile_32x46 fakeram7_256x32
+endif
+
+# Box and triangle pipelines at full size. The triangle pipeline keeps its
+# translate, shear and edge rows in register file macros.
+ifeq ($(PNR_RUN),rt_box)
+export DESIGN_NAME      = ttc_rt_box
+export VERILOG_FILES    = $(RT_SOURCES)
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),rt_tri)
+export DESIGN_NAME      = ttc_rt_tri
+export VERILOG_FILES    = $(RT_SOURCES)
+export VERILOG_DEFINES  = -D TTC_ASAP7_MACROS
+export CORE_UTILIZATION = 40
+export MACRO_USE        = 1
+MACRO_NAME              = fakeregfile_32x46
+endif
+
+# Traversal step with its stack macros at full size
+ifeq ($(PNR_RUN),rt_trav)
+export DESIGN_NAME      = ttc_rt_trav
+export VERILOG_FILES    = $(RT_SOURCES)
+export VERILOG_DEFINES  = -D TTC_ASAP7_MACROS
+export CORE_UTILIZATION = 40
+export MACRO_USE        = 1
+endif
+
+# Intake with the ray setup and its ray buffer macros
+ifeq ($(PNR_RUN),rt_intake)
+export DESIGN_NAME      = ttc_rt_intake
+export VERILOG_FILES    = $(RT_SOURCES)
+export VERILOG_DEFINES  = -D TTC_ASAP7_MACROS
+export CORE_UTILIZATION = 40
+export MACRO_USE        = 1
+MACRO_NAME              = fakeregfile_32x46
+endif
+
+ifeq ($(PNR_RUN),rt_fetch)
+export DESIGN_NAME      = ttc_rt_fetch
+export VERILOG_FILES    = $(RT_SOURCES)
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),rt_resp)
+export DESIGN_NAME      = ttc_rt_resp
+export VERILOG_FILES    = $(RT_SOURCES)
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+ifeq ($(PNR_RUN),rt_csr)
+export DESIGN_NAME      = ttc_rt_csr
+export VERILOG_FILES    = $(RT_SOURCES)
+export VERILOG_DEFINES  =
+export CORE_UTILIZATION = 50
+endif
+
+# ============================================================================
 # Macros
 # ============================================================================
 
 ifeq ($(MACRO_USE),1)
-export ADDITIONAL_LEFS  = $(PLATFORM_DIR)/lef/$(MACRO_NAME).lef
-export ADDITIONAL_LIBS  = $(PLATFORM_DIR)/lib/NLDM/$(MACRO_NAME).lib
+export ADDITIONAL_LEFS  = $(foreach name,$(MACRO_NAME),$(PLATFORM_DIR)/lef/$(name).lef)
+export ADDITIONAL_LIBS  = $(foreach name,$(MACRO_NAME),$(PLATFORM_DIR)/lib/NLDM/$(name).lib)
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 endif
