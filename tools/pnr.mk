@@ -7,9 +7,10 @@
 PNR_RUNS      := $(shell sed -n 's/^ifeq (\$$(PNR_RUN),\(.*\))$$/\1/p' syn/config.mk)
 PNR_SIMT_RUNS := $(filter simt_%,$(PNR_RUNS))
 PNR_LSU_RUNS  := $(filter lsu_%,$(PNR_RUNS))
+PNR_RT_RUNS   := $(filter rt_%,$(PNR_RUNS))
 PNR_CORES     ?= 3
 
-.PHONY: pnr pnr-report pnr-simt pnr-simt-report pnr-lsu pnr-lsu-report
+.PHONY: pnr pnr-report pnr-simt pnr-simt-report pnr-lsu pnr-lsu-report pnr-rt pnr-rt-report
 .PHONY: $(addprefix pnr-,$(PNR_RUNS))
 
 pnr: $(addprefix pnr-,$(PNR_RUNS))
@@ -38,6 +39,13 @@ pnr-lsu: $(addprefix pnr-,$(PNR_LSU_RUNS))
 
 pnr-lsu-report:
 	$(call pnr_report,$(PNR_LSU_RUNS),$(BUILD)/pnr/report_lsu.txt)
+
+# The traversal unit's runs alone
+pnr-rt: $(addprefix pnr-,$(PNR_RT_RUNS))
+	$(MAKE) --no-print-directory pnr-rt-report
+
+pnr-rt-report:
+	$(call pnr_report,$(PNR_RT_RUNS),$(BUILD)/pnr/report_rt.txt)
 
 $(addprefix pnr-,$(PNR_RUNS)): pnr-%:
 	@mkdir -p $(BUILD)/pnr
