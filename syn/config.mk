@@ -291,16 +291,22 @@ endif
 
 RT_SOURCES := $(addprefix $(PROJECT_DIR)/,$(RT_FILES))
 
+# The reciprocal's seed table in the ray setup is a constant table of 7,424
+# bits. It becomes logic, not a RAM, so the runs that hold the setup raise the
+# memory limit above it. Every RAM still goes through the macro wrappers.
+RT_TABLE_BITS := 8192
+
 # The whole unit is past 40,000 cells at full size, so it is laid out whole at
 # the small size and unit by unit at full size. The 1r1w buffers map to the
 # register file macros and the stack to the single-port macros.
 ifeq ($(PNR_RUN),rt_small)
-export DESIGN_NAME      = ttc_rt_top
-export VERILOG_FILES    = $(RT_SOURCES)
-export VERILOG_DEFINES  = -D TTC_RT_CFG_SMALL -D TTC_ASAP7_MACROS
-export CORE_UTILIZATION = 40
-export MACRO_USE        = 1
-MACRO_NAME              = fakeregfile_32x46 fakeram7_256x32
+export DESIGN_NAME           = ttc_rt_top
+export VERILOG_FILES         = $(RT_SOURCES)
+export VERILOG_DEFINES       = -D TTC_RT_CFG_SMALL -D TTC_ASAP7_MACROS
+export CORE_UTILIZATION      = 40
+export MACRO_USE             = 1
+export SYNTH_MEMORY_MAX_BITS = $(RT_TABLE_BITS)
+MACRO_NAME                   = fakeregfile_32x46 fakeram7_256x32
 endif
 
 # Box and triangle pipelines at full size. The triangle pipeline keeps its
@@ -332,12 +338,13 @@ endif
 
 # Intake with the ray setup and its ray buffer macros
 ifeq ($(PNR_RUN),rt_intake)
-export DESIGN_NAME      = ttc_rt_intake
-export VERILOG_FILES    = $(RT_SOURCES)
-export VERILOG_DEFINES  = -D TTC_ASAP7_MACROS
-export CORE_UTILIZATION = 40
-export MACRO_USE        = 1
-MACRO_NAME              = fakeregfile_32x46
+export DESIGN_NAME           = ttc_rt_intake
+export VERILOG_FILES         = $(RT_SOURCES)
+export VERILOG_DEFINES       = -D TTC_ASAP7_MACROS
+export CORE_UTILIZATION      = 40
+export MACRO_USE             = 1
+export SYNTH_MEMORY_MAX_BITS = $(RT_TABLE_BITS)
+MACRO_NAME                   = fakeregfile_32x46
 endif
 
 ifeq ($(PNR_RUN),rt_fetch)
