@@ -58,15 +58,18 @@ cov_rt_random_cases  = +cases=$(COV_RT_CASES)/random_seed$(1)$(COV_RT_COMMA)$(CO
 cov_rt_args      = $(or $(COV_RT_ARGS_$(1)),+test=case +cases=$(COV_RT_CASES)/$(1))
 cov_rt_full_args = $(or $(COV_RT_FULL_ARGS_$(1)),$(call cov_rt_args,$(1)))
 
-# Every top-level test of the small size, and the random test with each seed.
-# The latency tests time single rays one after another, take a fifth of the
-# run time and reach no line, branch or bin that the others leave. The random
-# and reset tests run longest, so they are started first.
-COV_RT_TESTS      ?= reset_traffic \
-                     $(filter-out latency_ar latency_node latency_tri reset_traffic,\
-                       $(RT_CASE_NAMES) $(RT_DIRECTED))
-COV_RT_SEEDS      ?= $(RT_SEEDS)
-COV_RT_FULL_TESTS ?= $(RT_CASE_NAMES) $(RT_DIRECTED) stream
+# Every top-level test of the small size, and the random test with seed 2.
+# The latency tests time single rays one after another, and the random test
+# with seeds 1 and 3 repeats the error case. Together they take half of the
+# run time and reach no line, branch or bin that the others leave, so they
+# run with the full size outside CI. The longest runs are started first.
+COV_RT_TESTS       ?= reset_traffic \
+                      $(filter-out latency_ar latency_node latency_tri reset_traffic,\
+                        $(RT_CASE_NAMES) $(RT_DIRECTED))
+COV_RT_SEEDS       ?= 2
+COV_RT_MORE_TESTS  ?= latency_ar latency_node latency_tri
+COV_RT_MORE_SEEDS  ?= $(filter-out $(COV_RT_SEEDS),$(RT_SEEDS))
+COV_RT_FULL_TESTS  ?= $(RT_CASE_NAMES) $(RT_DIRECTED) stream
 
 COV_DATA :=
 $(foreach s,$(COV_RT_SEEDS),$(eval $(call cov_run,rt-small-random-seed$(s),rt-small,tb_rt,\
@@ -76,9 +79,16 @@ $(foreach t,$(COV_RT_TESTS),$(eval $(call cov_run,rt-small-$(t),rt-small,tb_rt,\
 COV_RT_SMALL_DATA := $(COV_DATA)
 
 COV_DATA :=
+$(foreach s,$(COV_RT_MORE_SEEDS),$(eval $(call cov_run,rt-small-random-seed$(s),rt-small,tb_rt,\
+  +test=random +seed=$(s) $(call cov_rt_random_cases,$(s)),$(COV_RT_STAMP))))
+$(foreach t,$(COV_RT_MORE_TESTS),$(eval $(call cov_run,rt-small-$(t),rt-small,tb_rt,\
+  $(call cov_rt_args,$(t)) +seed=$(COV_SEED),$(COV_RT_STAMP))))
+COV_RT_MORE_DATA := $(COV_DATA)
+
+COV_DATA :=
 $(foreach t,$(COV_RT_FULL_TESTS),$(eval $(call cov_run,rt-full-$(t),rt-full,tb_rt,\
   $(call cov_rt_full_args,$(t)) +seed=$(COV_SEED),$(COV_RT_STAMP))))
-$(foreach s,$(COV_RT_SEEDS),$(eval $(call cov_run,rt-full-random-seed$(s),rt-full,tb_rt,\
+$(foreach s,$(RT_SEEDS),$(eval $(call cov_run,rt-full-random-seed$(s),rt-full,tb_rt,\
   +test=random +seed=$(s) $(call cov_rt_random_cases,$(s)),$(COV_RT_STAMP))))
 COV_RT_FULL_DATA := $(COV_DATA)
 
@@ -115,7 +125,8 @@ COV_RT_SMALL_UNREACHABLE := $(COV_RT_UNREACHABLE) $(call cov_rt_past_leaf,4)
 COV_RT_FULL_UNREACHABLE  := $(COV_RT_UNREACHABLE) $(call cov_rt_past_leaf,8)
 
 COV_RT_SETS      := --set rt-small $(COV_RT_SMALL_DATA)
-COV_RT_FULL_SETS := $(COV_RT_SETS) --set rt-full $(COV_RT_FULL_DATA)
+COV_RT_FULL_SETS := --set rt-small $(COV_RT_SMALL_DATA) $(COV_RT_MORE_DATA) \
+                    --set rt-full $(COV_RT_FULL_DATA)
 
 .PHONY: coverage-rt coverage-rt-full
 
@@ -126,7 +137,7 @@ coverage-rt: $(COV_RT_SMALL_DATA)
 	@$(call cov_rt_report,$(COV_DIR)/report_rt.txt,$(COV_DIR)/misses_rt.txt,$(COV_RT_SETS),$(COV_RT_SMALL_UNREACHABLE)); \
 	status=$$?; cat $(COV_DIR)/report_rt.txt; exit $$status
 
-coverage-rt-full: $(COV_RT_SMALL_DATA) $(COV_RT_FULL_DATA)
+coverage-rt-full: $(COV_RT_SMALL_DATA) $(COV_RT_MORE_DATA) $(COV_RT_FULL_DATA)
 	@mkdir -p $(COV_DIR)
 	@$(call cov_rt_report,$(COV_DIR)/report_rt_full.txt,$(COV_DIR)/misses_rt_full.txt,$(COV_RT_FULL_SETS),$(COV_RT_FULL_UNREACHABLE)); \
 	status=$$?; cat $(COV_DIR)/report_rt_full.txt; exit $$status
