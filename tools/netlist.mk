@@ -35,7 +35,7 @@ EQUIV_ROUTED      := $(addprefix equiv-run-,$(EQUIV_RUNS))
 
 # Runs whose top holds the reset synchronizer prove without the control rule
 # (see equiv-small-top below).
-EQUIV_TOP_RUNS    ?= top_small simt_small lsu_small
+EQUIV_TOP_RUNS    ?= top_small simt_small lsu_small rt_small
 
 $(EQUIV_ROUTED): equiv-run-%:
 	@mkdir -p $(EQUIV_BUILD)
@@ -148,6 +148,39 @@ lsu-small-netlist:
 	@test -f $(LSU_SMALL_NETLIST) || $(MAKE) --no-print-directory synth-lsu-small
 
 # ============================================================================
+# Traversal unit
+# ============================================================================
+
+# equiv-rt proves the routed netlist of every traversal layout run, with the
+# hints of the repeated synthesis. The whole small block rt_small holds the
+# reset synchronizer, so it is in EQUIV_TOP_RUNS.
+EQUIV_RT_RUNS := $(filter rt_%,$(EQUIV_RUNS))
+EQUIV_RT      := $(addprefix equiv-run-,$(EQUIV_RT_RUNS))
+
+.PHONY: equiv-rt
+
+equiv-rt:
+	$(call equiv_all,$(EQUIV_RT),$(EQUIV_BUILD)/rt.tsv)
+
+# Small block synthesis. The script takes a flat list, so the nested list of
+# the extended-format units is expanded first.
+RT_SMALL_BUILD    = $(BUILD)/synth_rt_small
+RT_SMALL_NETLIST ?= $(RT_SMALL_BUILD)/ttc_rt_top.v
+
+.PHONY: synth-rt-small rt-small-netlist
+
+synth-rt-small:
+	@mkdir -p $(RT_SMALL_BUILD)
+	@grep -hE '^rtl/.*\.sv$$' rtl/ttc_fp_ext.f $(RT_FULL) > $(RT_SMALL_BUILD)/files.f
+	$(run_synth_rt) $(RT_SMALL_BUILD)/files.f ttc_rt_top $(RT_SMALL_BUILD) TTC_RT_CFG_SMALL TTC_ASAP7_MACROS \
+	  > $(RT_SMALL_BUILD)/synth.log 2>&1 || { tail -n 20 $(RT_SMALL_BUILD)/synth.log; exit 1; }
+	@$(synth_summary) $(RT_SMALL_BUILD)
+
+# The netlist is made once and kept, so a new one needs make synth-rt-small
+rt-small-netlist:
+	@test -f $(RT_SMALL_NETLIST) || $(MAKE) --no-print-directory synth-rt-small
+
+# ============================================================================
 # Gate-level simulation
 # ============================================================================
 
@@ -227,6 +260,30 @@ gate-lsu-reset: lsu-small-netlist
 gate-lsu-routed:
 	@test -f $(LSU_GATE_ROUTED) || { echo "FAIL gate-lsu-routed: no routed netlist $(LSU_GATE_ROUTED)"; exit 1; }
 	$(MAKE) --no-print-directory gate-lsu LSU_SMALL_NETLIST=$(LSU_GATE_ROUTED) GATE_NAME=gate-routed
+
+# The traversal unit: one case of its top-level testbench and its own reset
+# test, on the small netlist of make synth-rt-small, with the project's models
+# of both macros. gate-rt-routed runs both on the routed netlist of the layout
+# run rt_small.
+RT_GATE_ROUTED ?= $(PNR_DIR)/rt_small/final/ttc_rt_top.v
+RT_GATE_CASE   ?= closed_mesh
+
+.PHONY: gate-rt gate-rt-sim gate-rt-reset gate-rt-routed
+
+gate-rt-sim gate-rt-reset: GATE_NETLIST = $(RT_SMALL_NETLIST)
+gate-rt-sim gate-rt-reset: GATE_DEFINES = +define+TTC_RT_CFG_SMALL
+
+gate-rt: gate-rt-sim gate-rt-reset
+
+gate-rt-sim: rt-small-netlist rt-cases
+	$(call sim_test,$(GATE_NAME)-rt-$(RT_GATE_CASE),dv/gate/rt_gate_top.f,tb_rt,$(SEED),+test=case +seed=$(SEED) +cases=$(RT_CASE_DIR)/$(RT_GATE_CASE),PASS test=case seed=$(SEED),run_gate_sim)
+
+gate-rt-reset: rt-small-netlist
+	$(call sim_test,$(GATE_NAME)-rt-reset,dv/gate/rt_gate_reset.f,tb_rt_gate_reset,$(SEED),,PASS rt gate reset,run_gate_sim)
+
+gate-rt-routed:
+	@test -f $(RT_GATE_ROUTED) || { echo "FAIL gate-rt-routed: no routed netlist $(RT_GATE_ROUTED)"; exit 1; }
+	$(MAKE) --no-print-directory gate-rt RT_SMALL_NETLIST=$(RT_GATE_ROUTED) GATE_NAME=gate-routed
 
 # ============================================================================
 # Planted fault

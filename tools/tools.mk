@@ -32,3 +32,9 @@ synth_summary = summary() { grep -E 'FLOW-04[012]' $$1/synth.log && cat $$1/unit
 SYNTH_LSU_UNITS := u_rst_sync u_intake u_smem u_coalesce u_track u_axi u_gather u_wb u_csr
 run_synth_lsu   = SYNTH_MACRO_LIBS=fakeram7_256x32.lib \
                   SYNTH_UNITS="$(SYNTH_LSU_UNITS)" $(SYNTHESIS) tools/synth.tcl
+
+# Synthesis of the traversal unit, whose buffers map to the register file
+# macros and whose stack maps to the single-port macros
+SYNTH_RT_UNITS := u_rst_sync u_intake u_fetch u_box u_tri u_trav u_resp u_csr
+run_synth_rt   = SYNTH_MACRO_LIBS="fakeregfile_32x46.lib fakeram7_256x32.lib" \
+                 SYNTH_UNITS="$(SYNTH_RT_UNITS)" $(SYNTHESIS) tools/synth.tcl
