@@ -162,6 +162,14 @@ module ttc_rt_trav
     return broken;
   endfunction
 
+  // A leaf never crosses a page, so the triangle index adds to the line
+  // within the page only
+  function automatic line_t triangle_line(line_t line, rt_index_t index);
+    logic [PageLineWidth-1:0] page_line;
+    page_line = line[PageLineWidth-1:0] + PageLineWidth'(index);
+    return (line & ~line_t'({PageLineWidth{1'b1}})) | line_t'(page_line);
+  endfunction
+
   // Bits above the address width only matter to the reference rules
   /* verilator lint_off UNUSEDSIGNAL */
   function automatic rt_fetch_t fetch_of(slot_t slot, rt_ref_t reference);
@@ -332,7 +340,7 @@ module ttc_rt_trav
         pick_found         = pick_found | found_q[s];
         pick_top           = pick_top | top_q[s];
         pick_depth         = pick_depth | depth_q[s];
-        pick_triangle_line = pick_triangle_line | (line_q[s] + line_t'(hit_index_q[s]));
+        pick_triangle_line = pick_triangle_line | triangle_line(line_q[s], hit_index_q[s]);
         pick_step_over     = pick_step_over | (steps_q[s] >= step_limit_i);
       end
     end
@@ -355,6 +363,41 @@ module ttc_rt_trav
       s1_depth_q         <= pick_depth;
       s1_triangle_line_q <= pick_triangle_line;
       s1_step_over_q     <= pick_step_over;
+    end
+  end
+
+  // ==========================================================================
+  // Direct ends
+  // ==========================================================================
+
+  // A hit or an error mark needs no stack, so its end goes straight into the
+  // second stage when no ray waits for a pick and the first stage is empty.
+  // This keeps the response of a hit within its limit. Otherwise the ray
+  // waits for its pick as any other.
+  logic       direct_open;
+  logic       direct_tri;
+  logic       direct_box;
+  logic       direct_valid;
+  slot_mask_t direct_hit;
+  rt_end_t    direct_end;
+
+  assign direct_open  = !pick_valid && !stage1_valid_q;
+  assign direct_tri   = direct_open && tri_live && (tri_result_i.error || tri_hit);
+  assign direct_box   = direct_open && !direct_tri && box_live && box_result_i.error;
+  assign direct_valid = direct_tri || direct_box;
+
+  always_comb begin
+    direct_end.slot     = direct_tri ? tri_result_i.slot : box_result_i.slot;
+    direct_end.occluded = direct_tri && tri_hit;
+    direct_end.error    = (direct_tri && tri_hit) ? ErrNone : ErrMemory;
+    direct_end.triangle = '0;
+    if (direct_tri && tri_hit) begin
+      direct_end.triangle = rt_addr_t'({
+        triangle_line(line_q[tri_result_i.slot], tri_result_i.index), LeafAddrLsb'(0)
+      });
+    end
+    for (int unsigned s = 0; s < NumSlots; s++) begin
+      direct_hit[s] = direct_valid && (direct_end.slot == slot_t'(s));
     end
   end
 
@@ -482,10 +525,13 @@ module ttc_rt_trav
       stage2_slot_q  <= '0;
       s2_action_q    <= ActEnd;
     end else begin
-      stage2_valid_q <= stage1_valid_q;
+      stage2_valid_q <= stage1_valid_q || direct_valid;
       if (stage1_valid_q) begin
         stage2_slot_q <= stage1_slot_q;
         s2_action_q   <= s1_action;
+      end else if (direct_valid) begin
+        stage2_slot_q <= direct_end.slot;
+        s2_action_q   <= ActEnd;
       end
     end
   end
@@ -495,6 +541,8 @@ module ttc_rt_trav
       s2_end_q       <= s1_end;
       s2_ref_q       <= s1_ref;
       s2_step_over_q <= s1_step_over_q;
+    end else if (direct_valid) begin
+      s2_end_q <= direct_end;
     end
   end
 
@@ -542,7 +590,9 @@ module ttc_rt_trav
             end
           end
           RayFetch: begin
-            if ((box_hit_slot[s] && box_done) || (tri_hit_slot[s] && tri_done)) begin
+            if (direct_hit[s]) begin
+              state_q[s] <= RayStep;
+            end else if ((box_hit_slot[s] && box_done) || (tri_hit_slot[s] && tri_done)) begin
               state_q[s] <= RayReady;
             end
           end
@@ -640,6 +690,10 @@ module ttc_rt_trav
 
   a_triangle_in_leaf : assert property (@(posedge clk_i) disable iff (!rst_ni)
     tri_live |-> int'(tri_result_i.index) < Cfg.MaxLeafTriangles);
+
+  a_direct_alone : assert property (@(posedge clk_i) disable iff (!rst_ni)
+    direct_valid |-> !pick_valid && !stage1_valid_q && $onehot(direct_hit)
+      && state_q[direct_end.slot] == RayFetch);
 
   a_one_output : assert property (@(posedge clk_i) disable iff (!rst_ni)
     !(next_valid_o && end_valid_o));
