@@ -162,19 +162,28 @@ EQUIV_RT      := $(addprefix equiv-run-,$(EQUIV_RT_RUNS))
 equiv-rt:
 	$(call equiv_all,$(EQUIV_RT),$(EQUIV_BUILD)/rt.tsv)
 
-# Small block synthesis. The script takes a flat list, so the nested list of
-# the extended-format units is expanded first.
+# Full-size and small block synthesis. The script takes a flat list, so the
+# nested list of the extended-format units is expanded first.
+RT_SYNTH_BUILD    = $(BUILD)/synth_rt
 RT_SMALL_BUILD    = $(BUILD)/synth_rt_small
 RT_SMALL_NETLIST ?= $(RT_SMALL_BUILD)/ttc_rt_top.v
 
-.PHONY: synth-rt-small rt-small-netlist
+# synth_rt: folder, defines
+define synth_rt
+	@mkdir -p $(1)
+	@grep -hE '^rtl/.*\.sv$$' rtl/ttc_fp_ext.f $(RT_FULL) > $(1)/files.f
+	$(run_synth_rt) $(1)/files.f ttc_rt_top $(1) $(2) \
+	  > $(1)/synth.log 2>&1 || { tail -n 20 $(1)/synth.log; exit 1; }
+	@$(synth_summary) $(1)
+endef
+
+.PHONY: synth-rt synth-rt-small rt-small-netlist
+
+synth-rt:
+	$(call synth_rt,$(RT_SYNTH_BUILD),TTC_ASAP7_MACROS)
 
 synth-rt-small:
-	@mkdir -p $(RT_SMALL_BUILD)
-	@grep -hE '^rtl/.*\.sv$$' rtl/ttc_fp_ext.f $(RT_FULL) > $(RT_SMALL_BUILD)/files.f
-	$(run_synth_rt) $(RT_SMALL_BUILD)/files.f ttc_rt_top $(RT_SMALL_BUILD) TTC_RT_CFG_SMALL TTC_ASAP7_MACROS \
-	  > $(RT_SMALL_BUILD)/synth.log 2>&1 || { tail -n 20 $(RT_SMALL_BUILD)/synth.log; exit 1; }
-	@$(synth_summary) $(RT_SMALL_BUILD)
+	$(call synth_rt,$(RT_SMALL_BUILD),TTC_RT_CFG_SMALL TTC_ASAP7_MACROS)
 
 # The netlist is made once and kept, so a new one needs make synth-rt-small
 rt-small-netlist:
