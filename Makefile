@@ -12,12 +12,13 @@ include tools/netlist.mk
 include formal/formal.mk
 include dv/simt/simt.mk
 include dv/lsu/lsu.mk
+include dv/rt/rt.mk
+include dv/rt/arith/arith.mk
 include dv/coverage/coverage.mk
 include dv/coverage/coverage_simt.mk
 include dv/coverage/coverage_lsu.mk
+include dv/coverage/coverage_rt.mk
 include protocol/protocol.mk
--include dv/rt/rt.mk
--include dv/rt/arith/arith.mk
 
 BUILD       ?= build
 SEED        ?= 1
@@ -62,7 +63,7 @@ ci:
 # Lint
 # ============================================================================
 
-lint: lint-verilator lint-slang lint-simt lint-lsu
+lint: lint-verilator lint-slang lint-simt lint-lsu lint-rt
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall --top-module ttc_top -f $(RTL_FULL)
@@ -116,7 +117,7 @@ format:
 # Structural check
 # ============================================================================
 
-elab: elab-simt elab-lsu
+elab: elab-simt elab-lsu elab-rt
 	$(call run_elab,$(RTL_FULL),ttc_top,)
 	$(call run_elab,$(RTL_SMALL),ttc_top,)
 
@@ -155,7 +156,7 @@ define sim_test
 	@grep -E '$(or $(6),$(PASS_LINE))' $(TEST_DIR)/$(1).log | tail -n 2
 endef
 
-test: test-units test-top test-simt test-lsu test-lsu-units
+test: test-units test-top test-simt test-lsu test-lsu-units test-rt test-rt-arith
 
 UNIT_TESTS := frontend-full frontend-small collect-full collect-small \
               arb-full arb-small arb-macros wb-full wb-small csr spipe

@@ -1240,7 +1240,398 @@ The following were not run for the unit.
 - Expression and toggle coverage, and line coverage of continuous
   assignments.
 
-12. Not Run
+12. Shadow-Ray Traversal Unit
+=============================
+
+This section is the test plan of the traversal unit. The datasheet named here
+is the Titicaca-OC Shadow-Ray Traversal Unit Datasheet.
+
+12.1 Environment
+----------------
+
+The testbench ``tb_rt`` drives the request, response, AXI4 read and APB ports
+of ``ttc_rt_top``. Its cases are folders of memory image, faults, settings,
+rays and expected results, written by ``make rt-cases`` from the BVH builder
+and the transaction-level model of ``dv/rt/model``, which traverses each BVH
+with the datasheet's operation sequences. The testbench matches every
+response by tag with the model's occluded flag, error and triangle address,
+checks every fetch against the nodes and leaves that the case's roots reach,
+and at the end of a case compares the registers, the error status, the
+interrupt and every counter with the sums of the model's columns or with its
+own counts at the ports. Its memory answers with random latency, interleaves
+the beats of different IDs, holds AR back, answers with the faults that the
+case names and can send beats of IDs that have no burst. The response port is
+ready at random, held for long periods or always. ``ttc_rt_port_checker``
+checks the handshakes and the reset values of the ports in every test.
+
+The box and triangle pipelines and the reciprocal have testbenches of their
+own in ``dv/rt/arith``, which compare them bit for bit with an exact model of
+the datasheet's arithmetic. Their vectors, meshes and results are described
+in ``dv/rt/arith/README.rst``. The testbenches are listed in the following
+table.
+
+===============  ======================================  ======================================
+Testbench        Units                                   Reference
+===============  ======================================  ======================================
+tb_rt            ttc_rt_top                              Transaction-level model, BVH builder
+                                                         and memory model of the testbench
+tb_rt_rcp        ttc_fp_rcp                              Exact model (``rt_arith.py``)
+tb_rt_box_core   ttc_rt_box_core                         Exact model
+tb_rt_box        ttc_rt_box                              Exact model, one beat per cycle
+tb_rt_tri_core   ttc_rt_tri_core                         Exact model, closed meshes
+tb_rt_tri        ttc_rt_tri                              Exact model, one beat per cycle
+===============  ======================================  ======================================
+
+A run passes with the testbench's pass line and no error line. Each test
+counts the cases it was written for and fails when one of them was never
+reached, and a watchdog stops a run in which nothing is taken or returned for
+20,000 cycles while work is outstanding. The test is selected with
+``+test=NAME``, so one build runs every test of its size.
+
+12.2 Tests
+----------
+
+The top-level tests are listed in the following table by make target. Every
+target runs at the full size and, as ``test-rt-small-*``, at the small size,
+except where the table says otherwise. A case name in the table is a folder
+of ``make rt-cases``.
+
+===============================  ================================================================
+Target                           Stimulus
+===============================  ================================================================
+test-rt-closed-mesh              Rays from inside closed meshes, every one occluded
+test-rt-open-random              Open scenes of random triangles
+test-rt-thin-triangles           Slivers, with rays at their interiors and long edges
+test-rt-axis-rays                Axis-aligned rectangles, and axis-parallel rays on box faces
+test-rt-tmin-tmax                Hits exactly at tmin and tmax, and one value outside
+test-rt-degenerate               Degenerate, non-finite, huge and tiny triangles
+test-rt-root-kinds               Empty and leaf roots, and nodes with mixed children
+test-rt-stack-limit              A BVH at the stack limit and one past it
+test-rt-step-limit               BVHs with cycles and long chains under a written STEP_LIMIT.
+                                 Also with STEP_LIMIT 0 (test-rt-step-limit-zero)
+test-rt-errors                   Every error kind under traffic, with three beats of unknown IDs
+test-rt-error-order              Steps that meet more than one check of datasheet Section 6.3
+test-rt-repeated-tags            Five tags shared by rays of different outcomes
+test-rt-rr01                     Second beats of several IDs in consecutive cycles
+test-rt-rr03-back-to-back        An error beat before and after a hitting triangle of one burst,
+                                 beats back to back. Also with the beats 30 to 40 cycles apart
+                                 (test-rt-rr03-far-apart)
+test-rt-long-leaf                A hit in the middle of the longest leaf, then the next ray in
+                                 that slot
+test-rt-random-seedN             The case of its seed twice, with memory, AR and response
+                                 modes and stray beats drawn from the seed. Seeds 1 to 3
+test-rt-reset-traffic            Four resets under traffic, a ray on the port through each,
+                                 then the whole case again
+test-rt-first-cycle              A ray and an APB read in the first cycle after four resets
+test-rt-resp-backpressure-full   The response port held until every slot is allocated, and a
+                                 STEP_LIMIT write refused while busy
+test-rt-latency-ar               The latency targets of datasheet Section 8, one ray at a time in
+                                 an idle unit (also test-rt-latency-node and test-rt-latency-tri)
+test-rt-setup-rate               One ray taken every 4 cycles while slots are free
+test-rt-stream                   R channel use over a 10,000-cycle window with a 64-cycle
+                                 memory. Full size only
+test-rt-arith-rcp and others     The arithmetic unit tests of ``dv/rt/arith`` (Section 12.1), which
+                                 have no small-size form of this name
+===============================  ================================================================
+
+12.3 Features and Rules
+-----------------------
+
+The rules of the datasheet are listed in the following table by datasheet
+section, with the tests that check them and the cover points that show that
+they were hit. Cover points are named by covergroup and cross or coverpoint
+of ``dv/rt/ttc_rt_cover.sv`` (Section 12.5). "Every test" means every
+top-level test. "None" means that the rule is checked by a directed sequence
+or a compare and has no bin of its own.
+
+========  ==============================  ============================  ==============================
+Section   Rule                            Tests                         Cover point
+========  ==============================  ============================  ==============================
+2         Outputs low in reset, a ray     test-rt-reset-traffic,        None (cases of the tests)
+          taken in the first cycle,       test-rt-first-cycle, port
+          rays dropped by a reset         checker
+3.1       Valid and payload held until    Hold assertions of            cg_rt_stall.x_port_full
+          the transfer                    ttc_rt_top in every test
+3.2       One response per ray, in        Every test,                   cg_rt_end.x_end_root
+          completion order with its tag   test-rt-repeated-tags
+3.3       ARLEN, ARSIZE and ARBURST, one  Memory model and assertions   cg_rt_interleave.cp_open
+          burst per slot, ID is the slot  of ttc_rt_top in every test
+4.1-4.3   Node and leaf layout,           test-rt-root-kinds,           cg_rt_end.x_end_root,
+          reference kinds and rules       test-rt-errors, every case    cg_rt_leaf.x_last_position
+5.1-5.5   Extended format, box and        test-rt-arith targets,        None (bit compare)
+          triangle tests, box margin,     test-rt-closed-mesh,
+          watertightness                  test-rt-axis-rays,
+                                          test-rt-degenerate
+5.2       Ray checks in their order,      test-rt-root-kinds,           cg_rt_end.x_end_root
+          setup                           test-rt-tmin-tmax,            (invalid, clear)
+                                          test-rt-errors
+6.1       Depth-first visit order         Model compare of every        cg_rt_depth.cp_depth
+                                          response and fetch count
+6.2       Stack records, stack error      test-rt-stack-limit           cg_rt_depth.cp_depth (full,
+                                                                        overflow)
+6.3       Reference checks, step limit,   test-rt-step-limit,           cg_rt_end.x_end_root
+          order of the checks             test-rt-step-limit-zero,      (reference, step_limit,
+                                          test-rt-error-order           stack)
+6.4       First hit of a leaf, burst      test-rt-long-leaf,            cg_rt_leaf.x_last_position,
+          order between a hit and an      test-rt-rr03-back-to-back,    cg_rt_drop.x_place_content
+          error beat, drops               test-rt-rr03-far-apart
+6.5       RRESP errors, early and         test-rt-errors,               cg_rt_error.x_fault_position,
+          missing RLAST, unknown IDs      test-rt-random-seedN          x_fault_burst, x_fault_fate,
+                                                                        cg_rt_drop.x_place_content
+6.5       Beats of IDs interleaved, a     Every test, test-rt-rr01      cg_rt_interleave
+          slot released only when quiet                                 .x_kind_interleaved_previous
+7         Error bits, first error tag,    test-rt-errors, register      cg_rt_end.x_end_root
+          interrupt                       checks at the end of every
+                                          case
+8         Latency and throughput          test-rt-latency-ar,           None (cycle compare)
+                                          test-rt-latency-node,
+                                          test-rt-latency-tri,
+                                          test-rt-setup-rate,
+                                          test-rt-stream
+10        Registers, STEP_LIMIT write     Register and counter checks   None (register and counter
+          while busy, counters            of every case,                values)
+                                          test-rt-resp-backpressure-
+                                          full
+========  ==============================  ============================  ==============================
+
+No test writes CNT_CTRL, so counting disabled and the counter clear are not
+checked for this unit (Section 12.9).
+
+12.4 Design Review Findings
+---------------------------
+
+Every finding of the traversal unit's review (design review, Section 5) is
+listed in the following table with the runs that cover it.
+
+=====  =====================================================  ==============================
+ID     Tests                                                  Cover point
+=====  =====================================================  ==============================
+RR-01  test-rt-rr01 (second beats of several IDs in           cg_rt_interleave
+       consecutive cycles), test-rt-stream,                   .x_kind_interleaved_previous
+       test-rt-arith-tri-rate, test-rt-arith-tri              (leaf_second by interleaved
+                                                              by other_id)
+RR-02  test-rt-arith-box and test-rt-arith-box-touch          None (bit compare against the
+       (subnormal, tiny and largest-finite values),           exact model)
+       test-rt-arith-rcp, test-rt-arith-tri, test-rt-errors
+       (invalid rays)
+RR-03  test-rt-rr03-back-to-back, test-rt-rr03-far-apart      cg_rt_drop.x_place_content
+                                                              (at_tri_x_hit, at_tri_x_error,
+                                                              at_r_x_error)
+=====  =====================================================  ==============================
+
+The exactly-once proofs that RR-01 and RR-03 also name are not part of this
+plan's runs (Section 12.10).
+
+12.5 Cover Points
+-----------------
+
+The covergroups of ``dv/rt/ttc_rt_cover.sv`` are bound into every instance
+of ``ttc_rt_top`` by ``dv/rt/cover_bind.f`` and sample its internal events.
+A ray is followed by its slot from the take to its end, because a slot holds
+one ray. The covergroups are listed in the following table.
+
+================  ============================  ==============================================
+Covergroup        Sampled                       Coverpoints and crosses
+================  ============================  ==============================================
+cg_rt_end         Every ray end, at the intake  End kind (clear, occluded and the five
+                  or in traversal               errors) by the kind field of the root
+cg_rt_depth       Every ray that traversal      Most records held at once (0, 1, 2 to the
+                  ends                          records - 1, every record), or a push beyond
+                                                them (overflow)
+cg_rt_leaf        Every leaf result that ends   Index of the leaf's last triangle by the
+                  a leaf for a live ray         index of the triangle hit, or a miss
+cg_rt_error       Every beat of a burst with a  Fault (SLVERR, DECERR, early RLAST, missing
+                  fault                         RLAST) by position in the burst (first,
+                                                middle, last), by burst kind (node, leaf) and
+                                                by fate (forwarded, dropped at R)
+cg_rt_interleave  Every beat of a burst         Beat kind (node, first or second of a
+                                                triangle) by another ID in the middle of its
+                                                burst or not, by the beat of the cycle before
+                                                (none, same ID, other ID), and the number of
+                                                bursts outstanding
+cg_rt_drop        Every beat or result dropped  Place (unknown ID at R, ended ray at R, box
+                                                or triangle pipeline end) by content (plain,
+                                                error mark, hit)
+cg_rt_stall       Every cycle with a valid and  Port (request, response, AR) by every slot
+                  no ready on a port            allocated or not
+================  ============================  ==============================================
+
+The leaf and hit bins are numbered from 0 (``last[3]`` is a leaf of four
+triangles), because Verilator numbers array bins by their index. The R
+channel has no stall bin, because RREADY is high outside reset.
+
+12.6 Line and Branch Coverage
+-----------------------------
+
+``make coverage-rt`` builds ``tb_rt`` in Verilator at the small size with the
+cover module and runs every top-level test of the small size with seed 1
+except the three latency tests, and test-rt-random with seed 2. That is 22
+runs, each checked for its pass line as in the simulator's tests. The
+latency tests time single rays one after another, and test-rt-random with
+seeds 1 and 3 repeats the error case that seed 2 and test-rt-errors also
+run. Together they take about half of the run time and reach no line,
+branch or bin that the 22 runs leave, so they run in ``make
+coverage-rt-full`` only. The arithmetic files are measured by these
+top-level runs alone. The arithmetic unit tests are not among the coverage
+runs.
+
+The unit is reported and checked apart from the other blocks, and is not yet
+part of ``make coverage``. Its figure counts every RTL file that
+``rtl/ttc_rt_full.f`` builds and the top-level tests reach, the shared parts
+included. The run fails below 90% of lines or of branches, when one of the
+unit's files with procedural code carries no line point, and when a bin of
+Section 12.5 is not hit and is not listed as unreachable in
+``dv/coverage/coverage_rt.mk``. ``ttc_rt_pkg.sv`` holds no procedural code,
+and ``ttc_rt_top.sv`` only wiring and assertions.
+
+``make coverage-rt-full`` adds the five small-size runs left out above and a
+build at the full size with every top-level test, test-rt-stream and
+test-rt-random with seeds 1 to 3, outside CI.
+
+The figures are listed in the following table.
+
+===============================  =======================  =====================  ==========  =====================
+Configuration                    Lines                    Branches               Bins        Measured by
+===============================  =======================  =====================  ==========  =====================
+Small size, 22 runs, checked     1,597 of 1,617 (98.8%)   803 of 813 (98.8%)     149 of 172  make coverage-rt
+Full size, 28 runs               1,597 of 1,617 (98.8%)   803 of 813 (98.8%)     177 of 232  make coverage-rt-full
+Both sizes, 55 runs              1,597 of 1,617 (98.8%)   803 of 813 (98.8%)     177 of 232  make coverage-rt-full
+===============================  =======================  =====================  ==========  =====================
+
+The figures were measured on commit dff66da. The five small-size runs left
+out of the checked figure and the full size reach no line or branch that the
+22 checked runs leave. The full size has 60 bins more than the small size,
+because its leaves hold up to 8 triangles, and the bins of leaves of 7 and 8
+triangles are not all hit (Section 12.7).
+The misses are of five kinds, and none is excluded.
+
+- No test writes CNT_CTRL, so the counter clear, the write of the enable
+  and the arm of the event register that holds the counts while counting is
+  off never run (9 lines and 2 branches in ``ttc_counter_bank.sv``,
+  ``ttc_csr_status.sv`` and ``ttc_rt_csr.sv``).
+- The carry into the high half of a counter in ``ttc_counter_bank.sv``
+  needs 2 to the 32 increments of one counter.
+- The product bypass of ``ttc_fp_mul.sv``, which the unit ties low, and the
+  NaN and infinity arms of ``ttc_fp_rcp.sv``, which setup never takes because
+  a ray with a NaN or infinite direction is invalid. The reciprocal's arms
+  run in test-rt-arith-rcp, which is not among the coverage runs. The
+  ``Complemented`` select of ``ttc_fp_lza.sv`` is a parameter that the unit's
+  adders set one way.
+- In ``ttc_rt_resp.sv``, an end in the cycle of its own slot's allocation,
+  which the intake cannot give, because it ends a ray one cycle after the
+  take at the earliest.
+- The unwritten-lane arm of the behavioural RAM in ``ttc_ram_sp.sv``. The
+  stack RAM writes whole records.
+
+The exclusions of the unit are listed in the following table. Each is a row
+of ``dv/coverage/exclusions.tsv`` with its reason.
+
+=====================  ==================================  ==========================================
+File                   Line                                Reason
+=====================  ==================================  ==========================================
+ttc_fp_rcp_table.sv    default of the coefficient table    Its 256 items cover every value of the
+                                                           8-bit segment index
+ttc_rt_trav.sv         high-bit rule of a stored           The address width is 32 bits at the
+                       reference                           small and full sizes, so the condition is
+                                                           constant false. Only the proof size uses
+                                                           it, and it is not simulated
+=====================  ==================================  ==========================================
+
+12.7 Cover Points Not Reached
+-----------------------------
+
+The small-size runs hit 149 of the 172 bins. The 22 bins in the following
+table cannot occur. They are listed as unreachable in
+``dv/coverage/coverage_rt.mk``.
+
+==================================  ==========================================================
+Bins                                Reason
+==================================  ==========================================================
+cg_rt_end.x_end_root: occluded,     An empty root ends the ray at the intake with no fetch,
+reference, memory, stack and        so only the clear and invalid ends remain
+step_limit by empty
+cg_rt_end.x_end_root: occluded,     A root of the reserved kind is broken, so the ray ends at
+memory, stack and step_limit by     the intake (reference, invalid or clear) with no fetch
+reserved
+cg_rt_end.x_end_root: stack and     A leaf root has no node to push from, and after its only
+step_limit by leaf                  fetch the ray ends
+cg_rt_error.x_fault_position:       Early RLAST comes before the expected last beat and a
+rlast_early by last, rlast_missing  missing one on it, and every burst has at least two beats
+by first and middle
+cg_rt_drop.x_place_content:         A hit is known only at the end of the triangle pipeline
+unknown_id and at_r by hit
+cg_rt_leaf.x_last_position:         A leaf has no triangle past its last one
+last[k] by hit[i] for i > k (6
+bins)
+==================================  ==========================================================
+
+The one other bin, cg_rt_drop.x_place_content unknown_id_x_error, can
+occur, but no test reaches it, so ``make coverage-rt`` fails (Section
+12.9). It needs a beat of an ID with no burst outstanding that memory
+answers with SLVERR or DECERR. The stray beats of the tests are all OKAY.
+
+At the full size, ``make coverage-rt-full`` also leaves six hit positions
+of leaves of 7 triangles (hit[0] to hit[5]) and four of leaves of 8
+triangles (hit[2], hit[3], hit[5] and hit[6]). These can occur, but the
+full-size cases do not reach them.
+
+Some bins are reached by one test only. A ray that holds every record
+(cg_rt_depth, full) is reached 4 times, all in test-rt-stack-limit. Beats of
+unknown IDs are reached 3 times, in test-rt-errors. Error beats dropped at R
+after their ray ended are reached only by test-rt-rr03-far-apart for SLVERR
+and DECERR and by test-rt-random with seed 2 for RLAST (4 beats).
+
+12.8 Run Time
+-------------
+
+From an empty coverage folder, with the cases already written by ``make
+rt-cases``, ``make coverage-rt`` took 5 minutes 4 seconds of wall time with
+three jobs, while other work kept the load average of the machine's 8 cores
+near 20. Its build took 2 minutes 29 seconds and its longest run,
+test-rt-random with seed 2, 125 seconds. Nearly all of a build is the C++
+compile of the testbench. With that data up to date, ``make
+coverage-rt-full`` took 9 minutes 21 seconds. Its longest runs are the three
+latency tests at the full size, 73 to 85 seconds each.
+
+12.9 Known Issues
+-----------------
+
+The following are known issues of the unit's coverage. None of them fails
+CI, because ``make coverage-rt`` is not yet part of ``make coverage``.
+
+- ``make coverage-rt`` fails on the reachable bin of Section 12.7 that no
+  test reaches. Its line and branch figures pass.
+- No test writes CNT_CTRL, so the counter enable and clear of this unit are
+  neither checked nor covered.
+- The second push into the response queue in one cycle is reached once, by
+  test-rt-errors, and several bins by one test only (Section 12.7), so a
+  change of the cases or of the memory timing can lose them.
+- The cover module reads internal signals of ``ttc_rt_fetch`` (its R
+  register stage and burst state) and ``ttc_rt_trav`` (the live result
+  flags, the stack depth and the top records). A change of those names or
+  types stops its build.
+- The arguments of the coverage runs repeat those of the tests in
+  ``dv/rt/rt.mk``, so a change there must be made in
+  ``dv/coverage/coverage_rt.mk`` too.
+
+12.10 Not Run
+-------------
+
+The following were not run for the unit.
+
+- The arithmetic unit tests in Verilator. Their lines are not measured.
+- Functional coverage in the simulator. The simulator compiles the cover
+  module and passes test-rt-small-errors with it, but only Verilator's
+  coverage files are read.
+- Seeds other than 1 in the coverage runs, except for the random test,
+  which runs with seed 2 for the checked figure and with seeds 1 and 3 in
+  ``make coverage-rt-full``.
+- The proofs named by RR-01 and RR-03.
+- The proof size in simulation.
+- Expression and toggle coverage, and line coverage of continuous
+  assignments and package functions.
+
+13. Not Run
 ===========
 
 The following were not run for this plan.
