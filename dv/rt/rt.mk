@@ -21,7 +21,7 @@ RT_CASE_NAMES := closed_mesh open_random thin_triangles axis_rays tmin_tmax dege
 RT_CASE_RESET := random_seed1
 RT_CASE_FIRST := root_kinds
 RT_CASE_FULL  := random_seed2
-RT_CASE_TIMED := random_seed1
+RT_CASE_TIMED  = $(RT_CASE_DIR)/random_seed1$(RT_COMMA)$(RT_CASE_DIR)/stack_limit$(RT_COMMA)$(RT_CASE_DIR)/errors
 RT_CASE_RATE  := random_seed3
 
 RT_DIRECTED   := errors rr01 rr03_back_to_back rr03_far_apart long_leaf \
@@ -105,9 +105,10 @@ $(eval $(call rt_pair,resp_backpressure_full,\
 # Targets
 # ============================================================================
 
+# One ray at a time over a random scene, and over stack and error ends
 $(foreach t,latency_ar latency_node latency_tri,$(eval $(call rt_pair,$(t),\
-  +test=$(t) +cases=$(RT_CASE_DIR)/$(RT_CASE_TIMED),\
-  +test=$(t) +cases=$(RT_CASE_DIR)/$(RT_CASE_TIMED))))
+  +test=$(t) +cases=$$(RT_CASE_TIMED),\
+  +test=$(t) +cases=$$(RT_CASE_TIMED))))
 $(eval $(call rt_pair,setup_rate,\
   +test=setup_rate +cases=$(RT_CASE_DIR)/$(RT_CASE_RATE),\
   +test=setup_rate +cases=$(RT_CASE_DIR)/$(RT_CASE_RATE)))

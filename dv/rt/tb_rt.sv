@@ -1173,45 +1173,51 @@ module tb_rt;
       "latency_tri":  declare_case("hit measured");
       default:        fail($sformatf("unknown latency target %s", target));
     endcase
-    c = load_case(case_dirs[0]);
     set_mem_mode("b2b");
     set_ar_ready(100);
     set_resp_mode("none");
-    use_case(c);
-    program_case(c);
-    foreach (c.rays[n]) begin
-      bit node_end;
-      wait_quiet("before the ray");
-      step(8);
-      queue_ray(c, n, 0);
-      wait_quiet("single ray");
-      node_end = ray_last_ar_len == 8'd3 && c.node_address.exists(ray_last_ar_address) &&
-                 !c.leaf_address.exists(ray_last_ar_address);
-      if (ray_first_ar_cycle == 0) begin
-        other_rays++;
-        continue;
-      end
-      ar_rays++;
-      if (ray_first_ar_cycle - ray_take_cycle > ar_worst) ar_worst = ray_first_ar_cycle - ray_take_cycle;
-      if (!ray_resp.occluded && node_end) begin
-        node_rays++;
-        if (ray_resp_cycle > ray_last_beat_cycle && ray_resp_cycle - ray_last_beat_cycle > node_worst) begin
-          node_worst = ray_resp_cycle - ray_last_beat_cycle;
+    foreach (case_dirs[d]) begin
+      c = load_case(case_dirs[d]);
+      use_case(c);
+      program_case(c);
+      foreach (c.rays[n]) begin
+        bit node_end;
+        wait_quiet("before the ray");
+        step(8);
+        queue_ray(c, n, 0);
+        wait_quiet("single ray");
+        node_end = ray_last_ar_len == 8'd3 && c.node_address.exists(ray_last_ar_address) &&
+                   !c.leaf_address.exists(ray_last_ar_address);
+        if (ray_first_ar_cycle == 0) begin
+          other_rays++;
+          continue;
         end
-      end else if (ray_resp.occluded && ray_beat_cycle.exists(32'(ray_resp.triangle) + BeatBytes)) begin
-        longint unsigned completed;
-        completed = ray_beat_cycle[32'(ray_resp.triangle) + BeatBytes];
-        tri_rays++;
-        if (ray_resp_cycle > completed && ray_resp_cycle - completed > tri_worst) begin
-          tri_worst = ray_resp_cycle - completed;
+        ar_rays++;
+        if (ray_first_ar_cycle - ray_take_cycle > ar_worst) begin
+          ar_worst = ray_first_ar_cycle - ray_take_cycle;
         end
-      end else begin
-        other_rays++;
+        if (!ray_resp.occluded && node_end) begin
+          node_rays++;
+          if (ray_resp_cycle > ray_last_beat_cycle &&
+              ray_resp_cycle - ray_last_beat_cycle > node_worst) begin
+            node_worst = ray_resp_cycle - ray_last_beat_cycle;
+          end
+        end else if (ray_resp.occluded &&
+                     ray_beat_cycle.exists(32'(ray_resp.triangle) + BeatBytes)) begin
+          longint unsigned completed;
+          completed = ray_beat_cycle[32'(ray_resp.triangle) + BeatBytes];
+          tri_rays++;
+          if (ray_resp_cycle > completed && ray_resp_cycle - completed > tri_worst) begin
+            tri_worst = ray_resp_cycle - completed;
+          end
+        end else begin
+          other_rays++;
+        end
       end
+      wait_idle(c.name);
+      check_idle_registers(c.name, 0);
+      hit("cases run");
     end
-    wait_idle(c.name);
-    check_idle_registers(c.name, 0);
-    hit("cases run");
 
     $display("latency: first AR at most %0d cycles after the take over %0d rays (limit %0d)",
              ar_worst, ar_rays, FirstArLimit);
