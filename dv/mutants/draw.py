@@ -64,16 +64,19 @@ UNITS = {
     "lsu_csr":      ((1, 0), ["ttc_lsu_csr.sv"], ["lsu"]),
     # Traversal unit, 30 rows of its own. The control share sits in the units
     # around the test pipelines, which its top-level mutant test runs, and the
-    # data share in the arithmetic, which its unit testbenches run.
+    # data share mostly in the arithmetic, which its unit testbenches run.
+    # Traversal and the response queue hold no data lines. Every arithmetic
+    # testbench reads every extended-format part, so the reciprocal is a unit
+    # of its own to be run by its own testbench.
     "rt_intake":    ((3, 2), ["ttc_rt_intake.sv", "ttc_rt_setup.sv"], ["rt"]),
     "rt_fetch":     ((4, 1), ["ttc_rt_fetch.sv"], ["rt"]),
-    "rt_trav":      ((5, 2), ["ttc_rt_trav.sv"], ["rt"]),
-    "rt_resp":      ((2, 1), ["ttc_rt_resp.sv"], ["rt"]),
+    "rt_trav":      ((5, 0), ["ttc_rt_trav.sv"], ["rt"]),
+    "rt_resp":      ((2, 0), ["ttc_rt_resp.sv"], ["rt"]),
     "rt_csr":       ((1, 1), ["ttc_rt_csr.sv"], ["rt"]),
-    "rt_box":       ((0, 2), ["ttc_rt_box*.sv"], ["rt_box_core", "rt"]),
-    "rt_tri":       ((0, 3), ["ttc_rt_tri*.sv"], ["rt_tri_core", "rt"]),
-    "rt_fp":        ((0, 3), ["ttc_fp_ext_*.sv", "ttc_fp_dot2.sv", "ttc_fp_rcp.sv"],
-                     ["rt_tri_core", "rt_rcp"]),
+    "rt_box":       ((0, 3), ["ttc_rt_box*.sv"], ["rt_box_core", "rt"]),
+    "rt_tri":       ((0, 5), ["ttc_rt_tri*.sv"], ["rt_tri_core", "rt"]),
+    "rt_fp":        ((0, 2), ["ttc_fp_ext_*.sv", "ttc_fp_dot2.sv"], ["rt_tri_core"]),
+    "rt_rcp":       ((0, 1), ["ttc_fp_rcp.sv"], ["rt_rcp"]),
 }
 
 # Test names that run a shared testbench with other plusargs, and its file list
