@@ -113,3 +113,21 @@ formal-lsu-progress-prove:
 .PHONY: formal-lsu-faults
 formal-lsu-faults:
 	formal/lsu/faults.sh $(FORMAL_BUILD)
+
+# Traversal unit: one response per ray, slots and bursts, beats and visit
+# order, by k-induction
+.PHONY: formal-rt-prove formal-rt-bmc formal-rt-cover formal-rt-faults
+formal-rt-prove:
+	$(call formal_run,rt,rt,prove,rt_prove)
+
+# Traversal unit: the same properties from reset to a stated depth
+formal-rt-bmc:
+	$(call formal_run,rt,rt,bmc,rt_bmc)
+
+# Traversal unit: reachability of the cases the properties are about
+formal-rt-cover:
+	$(call formal_run,rt,rt,cover,rt_cover)
+
+# Planted faults of the traversal unit proofs, each on its own copy of the RTL
+formal-rt-faults:
+	formal/rt/faults.sh $(FORMAL_BUILD)

@@ -1,0 +1,36 @@
+// ============================================================================
+// ttc_fp_rcp_free.sv
+// Reciprocal value left free, at the reciprocal latency
+// ============================================================================
+
+// Stands in for the product module of the same name in the proof harness
+// only, which it reads by name
+module ttc_fp_rcp
+  import ttc_fp_pkg::*;
+(
+  input  logic     clk_i,
+  input  logic     rst_ni,
+  input  logic     valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  fp_word_t value_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic     valid_o,
+  output fp_ext_t  value_o
+);
+
+  logic [RcpLatency:1] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[RcpLatency-1:1], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[RcpLatency];
+
+  // Any value in any cycle, from a free input of the proof harness
+  assign value_o = ttc_rt_formal.rcp_value_i;
+
+endmodule

@@ -1,0 +1,42 @@
+// ============================================================================
+// ttc_rt_tri_core_free.sv
+// Triangle test outcome left free, at the core latency
+// ============================================================================
+
+// Stands in for the product module of the same name in the proof harness
+// only, which it reads by name
+module ttc_rt_tri_core
+  import ttc_fp_pkg::*;
+  import ttc_rt_pkg::*;
+#(
+  parameter ttc_rt_cfg_t Cfg = ttc_rt_pkg::RtCfg
+) (
+  input  logic          clk_i,
+  input  logic          rst_ni,
+  input  logic          valid_i,
+  /* verilator lint_off UNUSEDSIGNAL */
+  input  logic          second_i,
+  input  slot_t         slot_i,
+  input  rt_tri_ray_t   ray_i,
+  input  rt_beat_data_t data_i,
+  /* verilator lint_on UNUSEDSIGNAL */
+  output logic          valid_o,
+  output logic          hit_o
+);
+
+  logic [TriCoreLatency:1] valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+    end else begin
+      valid_q <= {valid_q[TriCoreLatency-1:1], valid_i};
+    end
+  end
+
+  assign valid_o = valid_q[TriCoreLatency];
+
+  // Any outcome in any cycle, from a free input of the proof harness
+  assign hit_o = ttc_rt_formal.tri_outcome_i;
+
+endmodule
