@@ -225,8 +225,8 @@ clock.
 | (c) Scalar pipelines against softfloatpy, 100,000 operand sets per subnormal mode | 100,000 of 100,000 in IEEE and in flush mode | bit for bit | `make test-spipe` |
 | Peak issue rate, stream of the interface specification (Section 11), 1,024-cycle window | 1,024 of 1,024 cycles with a vector and a scalar issue | one of each in every cycle | `make test-top-peak-rate` |
 | Scalar slot, scalar part of that stream in every warp, overflow forbidden and allowed | 1,024 of 1,024 cycles in each mode | one in every cycle | `make test-top-scalar-rate` |
-| Line coverage of the RTL, full-size unit tests and small-size top-level tests | 100.0% (1,502 of 1,502) | at least 90% | `make coverage` |
-| Branch coverage, same runs | 99.6% (567 of 569) | at least 90% | `make coverage` |
+| Line coverage of the RTL, full-size unit tests and small-size top-level tests | 100.0% (1,514 of 1,514) | at least 90% | `make coverage` |
+| Branch coverage, same runs | 99.3% (573 of 577) | at least 90% | `make coverage` |
 | Functional cover points | 383 of 407 bins, 465 of 469 with the full-size corner-case run | unreached bins listed with reasons | `make coverage`, `make coverage-top-full` |
 | Bank arbiter, small configuration | single grant, read bound 48 and write bound 44, proved by induction | proved | `make formal-arb` |
 | Grant contract of the arbiter, small configuration | proved by induction | proved | `make formal-grant` |
@@ -237,16 +237,16 @@ clock.
 | A set U bit gives one value in every lane, stored and capture forms, small configuration | proved by induction | proved | `make formal-uniform` |
 | All proofs side by side | every proof passes in 15.1 min (with other jobs at a load average near 15) | | `make -j3 formal SBY="sby -j 2"` |
 | Mutants | 30 rows, 29 killed by their unit test, 1 proved equivalent | every mutant killed or proved | `make mutants-ci UNITS="frontend collect arb spipe wb"` |
-| Synthesis, full size, ASAP7 RVT slow corner | 496,518 cells (256 macros), met with 63 ps by the layout estimate | 400 MHz | `make synth` |
+| Synthesis, full size, ASAP7 RVT slow corner | 493,668 cells (256 macros), met with 24 ps by the layout estimate | 400 MHz | `make synth` |
 | Layout, 11 unit runs and the small whole block, WC and BC | every net routed, 0 router DRC violations, no negative setup or hold slack in any run | routed, no DRC violation, no negative slack | `make pnr` |
-| Layout of the scalar pipeline, full width | setup +314.4 (WC) and +1075.9 (BC), hold +34.7 and +12.6, 8,879 cells, 1,093 um2 | no negative slack | `make pnr-spipe` |
+| Layout of the scalar pipeline, full width | setup +199.9 (WC) and +1024.0 (BC), hold +36.6 and +13.0, 9,178 cells, 1,117 um2 | no negative slack | `make pnr-spipe` |
 | Layout of the bank arbiter, full size | setup +88.6 and +725.0, hold +47.1 and +24.7, 45,318 cells, 4,513 um2 | no negative slack | `make pnr-arb` |
 | Layout of the arbiter and register file with 16 fakeram7_256x32 macros, small size | setup +123.7 and +730.5, hold +36.4 and +22.8, 43,301 cells, 9,249 um2 | no negative slack | `make pnr-arb_vrf` |
-| Layout of the small whole block with 16 macros | setup +268.4 and +789.0, hold +36.5 and +11.5, 127,764 cells, 21,463 um2 | no negative slack | `make pnr-top_small` |
+| Layout of the small whole block with 16 macros | setup +381.0 and +877.0, hold +33.4 and +11.7, 124,499 cells, 21,206 um2 | no negative slack | `make pnr-top_small` |
 | Layout of the registers, full size | setup +855.0 and +1134.3, hold +35.7 and +23.6 | no negative slack | `make pnr-csr` |
 | Layout of the other units (instruction buffer, warp scheduler, scoreboard, collectors, writeback, counters, reset synchronizer) | worst setup +73.2 (warp scheduler, WC), worst hold +9.7 (instruction buffer, BC) | no negative slack | `make pnr` |
-| Equivalence of every routed netlist against its RTL, 12 layout runs | 12 of 12 proved (replace mode, registers free). arb_vrf, top_small and csr were proved again on the current RTL, and the nine other runs hold no module that changed since their proof | every routed netlist proved | `make equiv` |
-| Equivalence of netlists synthesized here, 11 units at full size with the macros and the small configuration whole | 12 of 12 proved on the current RTL | proved | `make equiv-synth` |
+| Equivalence of every routed netlist against its RTL, 12 layout runs | 12 of 12 proved (replace mode, registers free). spipe and top_small were proved again on the current RTL, and the ten other runs hold no module that changed since their proof | every routed netlist proved | `make equiv` |
+| Equivalence of netlists synthesized here, 11 units at full size with the macros and the small configuration whole | 12 of 12 proved. The scalar pipeline and the small configuration were proved again on the current RTL, and the ten other units hold no module that changed since their proof | proved | `make equiv-synth` |
 | Planted fault in a copy of the routed scalar pipeline | found, the check fails (not equivalent) | found | `make equiv-fault` |
 | Gate-level random test, full-size synthesized netlist, seed 1 | pass, 7,334 cycles as in RTL | pass | `make gate-sim` |
 | Reset from unknown values, full-size synthesized netlist | every control output known after reset (1,426 checks) | every control output known | `make gate-reset` |
@@ -256,6 +256,18 @@ The kernel figures come from the counters read over APB at the end of each
 trace run. IPC is instructions over the cycles of the whole run, including the
 same reset and register setup in every mode. All runs use seed 1. The runs of
 each unit and their sizes are listed in `syn/README.rst`.
+
+The binary32 parts of the scalar pipelines were changed after these figures
+were first measured. The following were measured again on the current RTL:
+targets (a) to (c), the peak issue rate and scalar slot tests, full-size
+synthesis, the layout runs spipe and top_small with their equivalence, the
+scalar pipeline and small configuration cases of `make equiv-synth`, the
+planted fault, the gate-level runs, the scalar pipeline's six mutants, and the
+operand collector's runs and report of `make coverage`. The kernel and rate
+figures did not change. The other layout runs and equivalence cases hold none
+of these parts and were not run again. The proofs read a model of the scalar
+pipeline with free results in its place, so they were not run again either,
+and neither was the full-size corner-case coverage run.
 
 ### SIMT Reconvergence Unit
 
@@ -367,10 +379,14 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
   The kernels are written as a compiler would emit them, and the target was
   not changed.
 - The full design is never laid out whole. Paths between units at full size
-  are timed only by the synthesis estimate, which meets the clock by 63 ps.
-  Before repair, its report shows -362.8 ps from the arbiter to a macro
-  address pin, -317.5 ps in the collectors, -321.9 ps in the counters and
-  -210.9 ps in the scoreboard.
+  are timed only by the synthesis estimate, which meets the clock by 24 ps.
+  Before repair, its report shows -442.9 ps in the collectors, -316.7 ps
+  between stages 2 and 3 of a scalar pipeline's binary32 unit, -241.5 ps from
+  the arbiter to a macro address pin, -224.0 ps in the scoreboard, -168.1 ps
+  in the counters and -151.0 ps in the instruction buffer.
+- The layout of the scalar pipeline meets the clock with 199.9 ps at WC,
+  against 314.4 ps before the binary32 parts were changed. Its worst path
+  runs from stage 2 to stage 3 of the binary32 unit.
 - The scoreboard, collectors, writeback and register file crossbar are laid
   out at the small size only, so the full-size scoreboard is never placed.
 - Unit layout runs time their ports against fixed budgets (500 ps maximum,
@@ -387,6 +403,10 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
   flop. Glitches on clocks and clears are not checked there. Every unit proof
   keeps the rule. At full size the design is proved unit by unit, and the
   flat netlist is not proved whole.
+- The reference writer reports unknown values in both top-level references
+  (an index and a constant in `ttc_top`), and the checker leaves them free.
+  The reference of the small configuration on the RTL before the binary32
+  change reported the same two. They were not traced to a source line.
 - The routed equivalence proofs need stage hints from a repeat of each run's
   synthesis. Without them the routed scalar pipeline gave no answer within
   900 s.
@@ -434,6 +454,9 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
   point on continuous assignments or package functions. The coverage figure
   comes from the full-size unit tests and the small-size top-level tests. The
   kernel traces are not run in Verilator.
+- Two of the four missed branches are the arms of `ttc_fp_lza` that its
+  `Complemented` parameter selects. The operand collector never sets it, so
+  these arms cannot be reached there.
 - The mutant table was committed a few minutes after its first run, not before
   it. Its rows were not changed after the run.
 - `ttc_age_matrix` (warp launch order) and `ttc_collect_age` (collector
