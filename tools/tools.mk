@@ -14,6 +14,10 @@ run_sim = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) $(4)
 run_sim_random_state = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) \
                        --two-state=random:$(3) --two-state-module ttc_top $(4)
 
+# The same for the traversal unit
+run_sim_random_state_rt = $(SIMULATOR) sim -f $(1) --top $(2) --seed $(3) \
+                          --two-state=random:$(3) --two-state-module ttc_rt_top $(4)
+
 # Structural check: latches, loops, undriven and multiply driven nets
 run_elab = $(SYNTHESIS) lint --top $(2) --rules chip --no-latches $(3) -f $(1)
 
