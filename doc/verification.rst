@@ -1493,17 +1493,19 @@ The figures are listed in the following table.
 ===============================  =======================  =====================  ==========  =====================
 Configuration                    Lines                    Branches               Bins        Measured by
 ===============================  =======================  =====================  ==========  =====================
-Small size, 22 runs, checked     1,597 of 1,617 (98.8%)   803 of 813 (98.8%)     149 of 172  make coverage-rt
-Full size, 28 runs               1,597 of 1,617 (98.8%)   803 of 813 (98.8%)     177 of 232  make coverage-rt-full
-Both sizes, 55 runs              1,597 of 1,617 (98.8%)   803 of 813 (98.8%)     177 of 232  make coverage-rt-full
+Small size, 22 runs, checked     1,617 of 1,638 (98.7%)   811 of 822 (98.7%)     149 of 172  make coverage-rt
+Full size, 28 runs               1,618 of 1,638 (98.8%)   812 of 822 (98.8%)     177 of 232  make coverage-rt-full
+Both sizes, 55 runs              1,618 of 1,638 (98.8%)   812 of 822 (98.8%)     177 of 232  make coverage-rt-full
 ===============================  =======================  =====================  ==========  =====================
 
-The figures were measured on commit dff66da. The five small-size runs left
-out of the checked figure and the full size reach no line or branch that the
-22 checked runs leave. The full size has 60 bins more than the small size,
+The figures were measured on commit 25274ab. The five small-size runs left
+out of the checked figure reach no line, branch or bin that the 22 checked
+runs leave. The full size reaches one line and one branch more, the second
+push into the response queue in one cycle, in test-rt-random with each of
+its three seeds. The full size has 60 bins more than the small size,
 because its leaves hold up to 8 triangles, and the bins of leaves of 7 and 8
 triangles are not all hit (Section 12.7).
-The misses are of five kinds, and none is excluded.
+The misses of the checked figure are of five kinds, and none is excluded.
 
 - No test writes CNT_CTRL, so the counter clear, the write of the enable
   and the arm of the event register that holds the counts while counting is
@@ -1519,7 +1521,9 @@ The misses are of five kinds, and none is excluded.
   adders set one way.
 - In ``ttc_rt_resp.sv``, an end in the cycle of its own slot's allocation,
   which the intake cannot give, because it ends a ray one cycle after the
-  take at the earliest.
+  take at the earliest, and the second push into the response queue in one
+  cycle. That needs an intake end and a traversal end together while the
+  queue holds an entry, and no small-size test aims at it.
 - The unwritten-lane arm of the behavioural RAM in ``ttc_ram_sp.sv``. The
   stack RAM writes whole records.
 
@@ -1576,22 +1580,24 @@ triangles (hit[2], hit[3], hit[5] and hit[6]). These can occur, but the
 full-size cases do not reach them.
 
 Some bins are reached by one test only. A ray that holds every record
-(cg_rt_depth, full) is reached 4 times, all in test-rt-stack-limit. Beats of
-unknown IDs are reached 3 times, in test-rt-errors. Error beats dropped at R
-after their ray ended are reached only by test-rt-rr03-far-apart for SLVERR
-and DECERR and by test-rt-random with seed 2 for RLAST (4 beats).
+(cg_rt_depth, full) is reached 4 times, all in test-rt-stack-limit. Error
+beats dropped at R after their ray ended are reached only by
+test-rt-rr03-far-apart for SLVERR and DECERR and by test-rt-random with seed
+2 for RLAST (8 beats).
 
 12.8 Run Time
 -------------
 
 From an empty coverage folder, with the cases already written by ``make
 rt-cases``, ``make coverage-rt`` took 5 minutes 4 seconds of wall time with
-three jobs, while other work kept the load average of the machine's 8 cores
-near 20. Its build took 2 minutes 29 seconds and its longest run,
-test-rt-random with seed 2, 125 seconds. Nearly all of a build is the C++
-compile of the testbench. With that data up to date, ``make
-coverage-rt-full`` took 9 minutes 21 seconds. Its longest runs are the three
-latency tests at the full size, 73 to 85 seconds each.
+three jobs on commit dff66da, while other work kept the load average of the
+machine's 8 cores near 20. Its build took 2 minutes 29 seconds and its
+longest run, test-rt-random with seed 2, 125 seconds. Nearly all of a build
+is the C++ compile of the testbench. On commit 25274ab, with the load
+average near 40, the same run took 8 minutes 14 seconds of wall time and 8
+minutes of CPU time. With that data up to date, ``make coverage-rt-full``
+took 15 minutes at that load. Its longest runs are test-rt-latency-ar and
+test-rt-latency-node at the full size, 156 to 169 seconds each.
 
 12.9 Known Issues
 -----------------
@@ -1603,9 +1609,11 @@ CI, because ``make coverage-rt`` is not yet part of ``make coverage``.
   test reaches. Its line and branch figures pass.
 - No test writes CNT_CTRL, so the counter enable and clear of this unit are
   neither checked nor covered.
-- The second push into the response queue in one cycle is reached once, by
-  test-rt-errors, and several bins by one test only (Section 12.7), so a
-  change of the cases or of the memory timing can lose them.
+- The second push into the response queue in one cycle is reached only at
+  the full size. At the small size test-rt-errors reached it once on commit
+  dff66da, and no run on commit 25274ab, after a change of the traversal
+  step's timing. Several bins are reached by one test only (Section 12.7),
+  so a change of the cases or of the timing can lose them too.
 - The cover module reads internal signals of ``ttc_rt_fetch`` (its R
   register stage and burst state) and ``ttc_rt_trav`` (the live result
   flags, the stack depth and the top records). A change of those names or
