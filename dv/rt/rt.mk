@@ -25,14 +25,14 @@ RT_CASE_TIMED  = $(RT_CASE_DIR)/random_seed1$(RT_COMMA)$(RT_CASE_DIR)/stack_limi
 RT_CASE_RATE  := random_seed3
 
 RT_DIRECTED   := errors rr01 rr03_back_to_back rr03_far_apart long_leaf \
-                 reset_traffic first_cycle resp_backpressure_full \
+                 reset_traffic first_cycle resp_backpressure_full resp_backpressure_errors \
                  latency_ar latency_node latency_tri setup_rate
 
 RT_TARGETS    := $(addprefix test-rt-,$(subst _,-,$(RT_CASE_NAMES) $(RT_DIRECTED))) \
                  $(addprefix test-rt-small-,$(subst _,-,$(RT_CASE_NAMES) $(RT_DIRECTED))) \
                  $(addprefix test-rt-random-seed,$(RT_SEEDS)) \
                  $(addprefix test-rt-small-random-seed,$(RT_SEEDS)) \
-                 test-rt-stream
+                 test-rt-stream test-rt-random-state
 
 .PHONY: test-rt $(RT_TARGETS)
 
@@ -100,6 +100,16 @@ $(eval $(call rt_pair,first_cycle,\
 $(eval $(call rt_pair,resp_backpressure_full,\
   +test=resp_full +cases=$(RT_CASE_DIR)/$(RT_CASE_FULL),\
   +test=resp_full +cases=$(RT_CASE_DIR)/$(RT_CASE_FULL)))
+
+# Every slot full with rays that end in the intake among them, so that both
+# ends of a cycle meet a response queue that is not empty
+$(eval $(call rt_pair,resp_backpressure_errors,\
+  +test=resp_full +cases=$(RT_CASE_DIR)/errors,\
+  +test=resp_full +cases=$(RT_CASE_DIR)/errors))
+
+# The design's flops start from random values before the first reset
+test-rt-random-state: rt-cases
+	$(call sim_test,rt-random-state,$(RT_TB),tb_rt,7,+test=random +seed=7 +cases=$(RT_CASE_DIR)/random_seed1$(RT_COMMA)$(RT_CASE_DIR)/errors,,run_sim_random_state_rt)
 
 # ============================================================================
 # Targets
