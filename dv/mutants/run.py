@@ -41,17 +41,18 @@ TESTS = {
         "{rtcases}/" + name for name in ("errors", "error_order", "stack_limit", "step_limit",
                                          "root_kinds", "rr03_full", "long_leaf_full",
                                          "random_seed2", "closed_mesh"))),
+    "tb_rt_resp":  ("dv/rt/rt.f",             1, "+test=resp_full +seed=1 +cases={rtcases}/errors"),
     "tb_rt_box_core": ("dv/rt/arith/box_core.f", 1, "+vectors={rtarith}/box.hex"),
     "tb_rt_tri_core": ("dv/rt/arith/tri_core.f", 1, "+vectors={rtarith}/tri.hex"),
     "tb_rt_rcp":      ("dv/rt/arith/rcp.f",      1, "+vectors={rtarith}/rcp.hex"),
 }
 
 # Tests that read the traversal unit's cases or arithmetic vectors
-RT_TESTS = {"tb_rt": "rt_cases", "tb_rt_box_core": "rt_arith", "tb_rt_tri_core": "rt_arith",
-            "tb_rt_rcp": "rt_arith"}
+RT_TESTS = {"tb_rt": "rt_cases", "tb_rt_resp": "rt_cases", "tb_rt_box_core": "rt_arith",
+            "tb_rt_tri_core": "rt_arith", "tb_rt_rcp": "rt_arith"}
 
 # Tests that share a testbench with another plusarg or file list
-TOPS = {"tb_simt_apb": "tb_simt", "tb_simt_macros": "tb_simt"}
+TOPS = {"tb_simt_apb": "tb_simt", "tb_simt_macros": "tb_simt", "tb_rt_resp": "tb_rt"}
 
 # A final block bound into the testbench prints this line once the design has
 # been built and simulated, so a failing run without it never got to simulate.
