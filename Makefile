@@ -44,7 +44,8 @@ SLANG       ?= slang
 # Units whose own tests pass, and whose mutants CI runs
 CI_UNITS    := frontend collect arb spipe wb \
                simt_intake simt_state simt_update simt_select simt_csr \
-               lsu_intake lsu_smem lsu_coalesce lsu_track lsu_axi lsu_gather lsu_wb lsu_csr
+               lsu_intake lsu_smem lsu_coalesce lsu_track lsu_axi lsu_gather lsu_wb lsu_csr \
+               rt_intake rt_fetch rt_trav rt_resp rt_csr rt_box rt_tri rt_fp rt_rcp
 
 all: lint test elab
 
