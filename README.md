@@ -15,13 +15,15 @@ uniform run on two INT32/binary32 scalar pipelines of its own, and per-register
 uniform tags let a uniform value be stored and read in one quad. It is written
 in SystemVerilog for one 400 MHz clock on ASAP7.
 
-The repository also holds two companion blocks that are usable on their own,
-the SIMT reconvergence unit (version 1.1) and the coalescing load-store unit
-(see below). Version 1.2 adds the load-store unit. The operand collector and
-the SIMT unit keep their function. Their register blocks now share the APB
-decode, the counter bank and the error status, interrupt and counter control
-registers with the load-store unit, and the single-port RAM wrapper takes its
-word width as a parameter.
+The repository also holds companion blocks that are usable on their own, the
+SIMT reconvergence unit (version 1.1), the coalescing load-store unit (version
+1.2) and the any-hit shadow-ray traversal unit (see below). Version 1.2 added
+the load-store unit. The traversal unit's RTL, datasheet and tests are in
+place and run in CI, but its closure (proofs and coverage in CI, every layout
+run and the release figures) is not complete, so it is not yet part of a
+release. The operand collector keeps its function. Its binary32 parts now take
+their types from the binary32 package and width parameters, so that the
+traversal unit builds its arithmetic on them.
 
 ## Block Diagram
 
@@ -159,12 +161,62 @@ specified in `doc/lsu_interface.rst`, the pipeline in
 and fence rules in `protocol/README.rst`. The C register header is
 `sw/ttc_lsu_regs.h`.
 
+## Shadow-Ray Traversal Unit
+
+The shadow-ray traversal unit is the fourth companion block, with its own top
+level (`ttc_rt_top`), package, file lists, testbench, datasheet and register
+header. It answers any-hit queries of ray segments against a 4-wide BVH of
+triangles in memory, which it reads over an AXI4 read master, and stops each
+ray at its first hit. Up to 32 rays are in flight, one per slot, and the slot
+is the AXI ID of the ray's fetches. It reuses the reset synchronizer, the RAM
+wrappers, the shared register parts and the operand collector's binary32
+multiplier, alignment, leading-zero anticipation and rounding parts.
+
+```
+ ray ──► ttc_rt_intake ──► ttc_rt_setup ──► root fetch ──┐
+ (origin, (checks, slots,  (reciprocals,                  ▼
+  dir, t)  ray data RAMs)   axes, shear)      ttc_rt_fetch (AR queue, R intake, ──► AXI4 AR
+                                              beat counts, marks, drops)      ◄── AXI4 R
+                                                │ node beats        │ leaf beats
+                                                ▼                   ▼
+                                           ttc_rt_box          ttc_rt_tri (watertight,
+                                           (slab test)          one beat per cycle)
+                                                │                   │
+                                                ▼                   ▼
+                                      ttc_rt_trav (round-robin steps, stacks, checks) ──► next fetch
+                                                │
+                                                ▼
+ response ◄─────────────────────────── ttc_rt_resp (queue, slot release)
+ APB4 ──► ttc_rt_csr ──► error status, step limit, interrupt, 18 counters
+```
+
+- One ray taken every 3 cycles while a slot is free, with the checks of
+  invalid rays, empty intervals and root references at the take.
+- Box and triangle tests in an extended binary32 format with a 12-bit
+  exponent, so that nothing overflows or underflows for finite inputs. Every
+  operation is an exact sequence stated in the datasheet. The box test is
+  conservative for every finite input and the triangle test is watertight.
+- Box pipeline of one box per cycle (11 cycles) and triangle pipeline of one
+  R beat per cycle (27 cycles), with the first beat's results kept per slot,
+  so the R channel is never held.
+- Depth-first traversal in child order with a 16-record stack per ray (top
+  record in flops, the rest in a single-port RAM), reference checks, a step
+  limit, and an error order decided by the order of the burst.
+- Responses in completion order with the tag, one per ray, and a slot freed
+  only when its response is taken and no beat of it is left.
+- Every error is counted and flagged with its tag and none holds a port.
+  APB4 registers, an interrupt and 18 counters of 64 bits.
+
+The ports, memory format, arithmetic, traversal rules, latencies, errors and
+registers are specified in `doc/rt_interface.rst` and the pipeline in
+`doc/rt_architecture.rst`. The C register header is `sw/ttc_rt_regs.h`.
+
 ## Repository
 
 | Folder | Contents |
 |---|---|
-| `rtl/` | RTL, `ttc_full.f` and `ttc_small.f` file lists, `ttc_simt_full.f`, `ttc_simt_small.f` and `ttc_simt_proof.f` for the SIMT unit, and `ttc_lsu_full.f`, `ttc_lsu_small.f` and `ttc_lsu_proof.f` for the load-store unit |
-| `dv/` | Unit, top-level and gate-level testbenches, reference models, traces, coverage, mutants, the SIMT unit's testbench, model and program executor in `dv/simt/`, and the load-store unit's testbench and model in `dv/lsu/` |
+| `rtl/` | RTL, `ttc_full.f` and `ttc_small.f` file lists, `ttc_simt_full.f`, `ttc_simt_small.f` and `ttc_simt_proof.f` for the SIMT unit, `ttc_lsu_full.f`, `ttc_lsu_small.f` and `ttc_lsu_proof.f` for the load-store unit, `ttc_rt_full.f`, `ttc_rt_small.f` and `ttc_rt_proof.f` for the traversal unit, and `ttc_fp_ext.f` for the binary32 and extended-format parts |
+| `dv/` | Unit, top-level and gate-level testbenches, reference models, traces, coverage, mutants, the SIMT unit's testbench, model and program executor in `dv/simt/`, the load-store unit's testbench and model in `dv/lsu/`, and the traversal unit's testbench in `dv/rt/`, its model, BVH builder and case generator in `dv/rt/model/` and its arithmetic testbenches and exact model in `dv/rt/arith/`. The traversal cases are in `dv/tests/cases/rt/` |
 | `formal/` | SymbiYosys proofs at the small configuration |
 | `protocol/` | Murphi models of the load-store unit's global ordering and fence rules |
 | `syn/` | Timing constraints, layout settings and the arbiter and register file layout harness |
@@ -181,15 +233,18 @@ make ci
 ```
 
 `make ci` runs `make lint` (Verilator `-Wall` and slang, every configuration
-of the three blocks), `make test` (unit and top-level tests of the three
+of the four blocks), `make test` (unit and top-level tests of the four
 blocks, which also print the measured targets), `make elab` (structural check
-of the three designs for latches, loops, undriven and multiply driven nets),
+of the four designs for latches, loops, undriven and multiply driven nets),
 the mutants of every unit, `make coverage` (line, branch and functional
-coverage in Verilator, see `doc/verification.rst`) and `make formal` (every
-proof that closes). The proofs' checkers are also bound into every top-level
-test as concurrent assertions. On a machine with eight cores and little other
-load, `.ci/run` on a clean clone with an empty HOME took 24.3 minutes, of
-which the proofs took about 9.
+coverage in Verilator of the operand collector, the SIMT unit and the
+load-store unit, see `doc/verification.rst`) and `make formal` (every proof
+of those three blocks that closes). Their proofs' checkers are also bound
+into every top-level test as concurrent assertions. The traversal unit's
+coverage (`make coverage-rt`) and proofs run outside CI until its closure is
+complete (known issues). On a machine with eight cores and little other
+load, `.ci/run` on a clean clone with an empty HOME took 24.3 minutes before
+the traversal unit was added, of which the proofs took about 9.
 
 The release checks run outside CI: `make synth` and `make synth-simt` (full
 size), `make pnr` and `make pnr-simt` (the layout runs of `syn/README.rst`,
@@ -204,7 +259,11 @@ load-store unit these are `make synth-lsu` and `make synth-lsu-small`,
 the planted faults of its proofs (`make formal-lsu-faults`), the failing
 induction attempt of its completion bound (`make formal-lsu-progress-prove`)
 and its protocol models (`make model` and
-`make model-faults`). The commands of the team's own tools are kept in
+`make model-faults`). For the traversal unit these are `make synth-rt` and
+`make synth-rt-small`, `make pnr-rt`, `make equiv-rt`, `make gate-rt` and
+`make gate-rt-routed`, the whole-sweep reciprocal test
+(`make test-rt-arith-rcp-sweep`) and the coverage runs `make coverage-rt` and
+`make coverage-rt-full`. The commands of the team's own tools are kept in
 `tools/` (see `tools/README.rst`).
 
 ## Measured Results
@@ -369,6 +428,29 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
 | Gate-level random test, small synthesized netlist | pass, 29,956 cycles and 1,979 writebacks | pass | `make gate-lsu` |
 | Reset from unknown values, small synthesized netlist | every control output known after reset (1,456 checks) | every control output known | `make gate-lsu` |
 | Gate-level random and reset tests, routed small block | pass, 29,956 cycles and 1,979 writebacks as in RTL, 1,456 reset checks | pass | `make gate-lsu-routed` |
+
+### Shadow-Ray Traversal Unit
+
+The results below were measured on this repository with the make target named
+in each row. All simulation runs use seed 1 unless a row names others.
+
+| Result | Figure | Target | Measured by |
+|---|---|---|---|
+| Top-level tests against the reference model's expected responses and counters, with random memory latency, interleaving, AR and response backpressure | 58 of 58 pass (every model case at both sizes, errors with beats of unknown IDs, RR-01 and RR-03 cases, a hit in the middle of the longest leaf, reset under traffic, a request in the first cycle after reset, every slot full with the response port stalled, random on seeds 1 to 3 at both sizes, a random start state) | pass | `make test-rt` |
+| R channel use, memory answering 64 cycles after AR and always ready, backlog of rays, 12,000 triangles | beats in 10,000 of 10,000 cycles (100%) | at least 90% | `make test-rt-stream` |
+| Rays taken while a slot is free | one every 3 cycles at most, at both sizes | one every 4 cycles | `make test-rt-setup-rate` |
+| Latencies in an otherwise idle unit | first AR 13 cycles after the take, response 16 cycles after the last beat of a node that ends the ray and 30 cycles after the beat that completes a hitting triangle, at both sizes | at most 16, 20 and 32 | `make test-rt-latency-ar`, `make test-rt-latency-node`, `make test-rt-latency-tri` |
+| Reciprocal against exact rationals, random and special values | 100,000 of 100,000 bit for bit | bit for bit | `make test-rt-arith-rcp` |
+| Reciprocal of every significand of [1, 2) | 8,388,608 of 8,388,608 bit for bit | bit for bit | `make test-rt-arith-rcp-sweep` |
+| Box test against the datasheet's sequence on exact rationals, random and special values | 100,000 of 100,000 outcomes, 39,211 touched boxes, none rejected | bit for bit | `make test-rt-arith-box` |
+| Box test on rays that touch a face, an edge or a corner, with subnormal, tiny and largest-finite values | 100,000 of 100,000 outcomes, 94,981 touched boxes, none rejected, every one of 14 kind counters non-zero | no touched box rejected | `make test-rt-arith-box-touch` |
+| Triangle test against the datasheet's sequence, random and special values, interleaved slots | 100,000 of 100,000 outcomes at each size | bit for bit | `make test-rt-arith-tri`, `make test-rt-arith-tri-small` |
+| Watertightness on 6 closed meshes, rays from inside through vertices, along edges and at random | 5,997 of 5,997 rays occluded | every ray occluded | `make test-rt-arith-tri-watertight` |
+| Pipeline rates and latencies | a beat every cycle, 20,000 of 20,000 results at 11 cycles (box) and at 27 cycles (triangle, both sizes) | one beat per cycle, fixed latency | `make test-rt-arith-box-rate`, `make test-rt-arith-tri-rate`, `make test-rt-arith-tri-rate-small` |
+| Mutants of the traversal unit | 30 rows: 28 killed, M108 and M112 waived (known issues) | every mutant killed or proved | `make mutants-ci UNITS="rt_intake rt_fetch rt_trav rt_resp rt_csr rt_box rt_tri rt_fp rt_rcp"` |
+| Line coverage of the unit's RTL, small-size tests | 98.7% (1,617 of 1,638) | at least 90% | `make coverage-rt` |
+| Branch coverage, same runs | 98.7% (811 of 822) | at least 90% | `make coverage-rt` |
+| Functional cover points, same runs | 149 of 172 bins, 22 listed unreachable, one reachable bin not hit (known issues) | every bin hit or unreachable | `make coverage-rt` |
 
 ## Known Issues
 
@@ -597,3 +679,38 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
 - The round-robin order of the fence completions is not tested, and protocol
   model case 6's bank-entry cycle and case 8's request-ready cycle are not
   checked cycle by cycle, because the ports do not show them.
+
+### Shadow-Ray Traversal Unit
+
+- The block is not released. Its proofs are not complete and do not run in
+  CI, its coverage does not run in CI, and its layout, equivalence and
+  gate-level runs are not complete, so no layout figure is given here.
+- `make coverage-rt` fails on one reachable bin: no test sends a beat of an
+  unknown ID with an error response. No test writes CNT_CTRL, so the counter
+  enable and clear are neither checked nor covered by the traversal tests.
+- Mutant M108 (the AR queue's pointer step keeps a sum equal to the depth)
+  is equivalent at every size, because the depth is the number of slots, a
+  power of two. Its equivalence check found no answer within 15 minutes at
+  the full size, so it is waived with that reason. Mutant M112 changes the
+  check of reference bits above the address width, which only the proof
+  configuration has, so no simulation test can reach it, and it is waived.
+- The hit response has 2 cycles of margin against its limit of 32, and the
+  triangle pipeline's worst path before repair arrives at 2,499.8 ps in its
+  own synthesis, with the clock met after repair by 43 ps. These unit
+  syntheses of the box and triangle pipelines and of the reciprocal were run
+  by hand at full size, not by a make target.
+- The rounding mode type is declared in both the operand collector's package
+  and the binary32 package, and the scalar pipeline converts between them,
+  because several file lists of the operand collector read its package
+  without the binary32 package.
+- The top-level tests' expected values come from a model and a BVH builder
+  written from the datasheet by an engineer who read no RTL body, and the
+  arithmetic unit tests from an exact model written the same way. Both read
+  the same contract as the designers, so a misreading shared by all of them
+  would not show. The latency targets are measured over a random scene and
+  the stack limit and error cases rather than over cases built for them, and
+  the stream's memory is ideal.
+- The counter of cycles with no free slot is checked only as at most the
+  testbench's own count of stalled cycles. If a protocol error and a ray's
+  error fall within 4 cycles of each other, the testbench accepts either tag
+  in ERR_STATUS.
