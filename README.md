@@ -698,7 +698,10 @@ in each row. All simulation runs use seed 1 unless a row names others.
   triangle pipeline's worst path before repair arrives at 2,499.8 ps in its
   own synthesis, with the clock met after repair by 43 ps. These unit
   syntheses of the box and triangle pipelines and of the reciprocal were run
-  by hand at full size, not by a make target.
+  by hand at full size, not by a make target. In a hand synthesis of the
+  intake alone, the first stages of the reciprocal and of the multiplier
+  behind the setup's registers miss the clock by up to 54 ps before repair,
+  and the clock is met after repair with 17 ps to spare.
 - The rounding mode type is declared in both the operand collector's package
   and the binary32 package, and the scalar pipeline converts between them,
   because several file lists of the operand collector read its package
