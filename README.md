@@ -19,9 +19,8 @@ The repository also holds companion blocks that are usable on their own, the
 SIMT reconvergence unit (version 1.1), the coalescing load-store unit (version
 1.2) and the any-hit shadow-ray traversal unit (see below). Version 1.2 added
 the load-store unit. The traversal unit's RTL, datasheet and tests are in
-place and run in CI, but its closure (proofs and coverage in CI, every layout
-run and the release figures) is not complete, so it is not yet part of a
-release. The operand collector keeps its function. Its binary32 parts now take
+place and run in CI, and its layout runs are clean, but its closure (proofs
+and coverage in CI) is not complete, so it is not yet part of a release. The operand collector keeps its function. Its binary32 parts now take
 their types from the binary32 package and width parameters, so that the
 traversal unit builds its arithmetic on them.
 
@@ -448,6 +447,16 @@ in each row. All simulation runs use seed 1 unless a row names others.
 | Watertightness on 6 closed meshes, rays from inside through vertices, along edges and at random | 5,997 of 5,997 rays occluded | every ray occluded | `make test-rt-arith-tri-watertight` |
 | Pipeline rates and latencies | a beat every cycle, 20,000 of 20,000 results at 11 cycles (box) and at 27 cycles (triangle, both sizes) | one beat per cycle, fixed latency | `make test-rt-arith-box-rate`, `make test-rt-arith-tri-rate`, `make test-rt-arith-tri-rate-small` |
 | Mutants of the traversal unit | 30 rows: 28 killed, M108 and M112 waived (known issues) | every mutant killed or proved | `make mutants-ci UNITS="rt_intake rt_fetch rt_trav rt_resp rt_csr rt_box rt_tri rt_fp rt_rcp"` |
+| Synthesis, full size, ASAP7 RVT slow corner | 212,670 cells with 29 macros, so the whole block is laid out at the small size (rt_small) and unit by unit at full size | 400 MHz | `make synth-rt` |
+| Layout of the whole block at the small size with its macros | 193,024 cells placed, setup +164.4 (WC) and +733.0 (BC), hold +40.2 and +5.8 | routed, no DRC violation, no negative slack | `make pnr-rt_small` |
+| Layout of the box pipeline, full size | 41,092 cells placed, setup +206.4 and +1032.2, hold +32.6 and +10.4 | no negative slack | `make pnr-rt_box` |
+| Layout of the triangle pipeline, full size | 111,681 cells placed, setup +253.4 and +1014.7, hold +32.3 and +9.6 | no negative slack | `make pnr-rt_tri` |
+| Layout of traversal with its stack RAM macros, full size | 42,257 cells placed, setup +834.4 and +1071.8, hold +14.4 and +14.0 | no negative slack | `make pnr-rt_trav` |
+| Layout of the intake, fetch, response and register units, full size | worst setup +457.5 (intake, WC), worst hold +7.8 (intake, BC) | no negative slack | `make pnr-rt` |
+| Every traversal layout run, 8 runs | every net routed, 0 router DRC violations | | `make pnr-rt` |
+| Equivalence of the 8 routed netlists against the RTL | 8 of 8 proved | every netlist proved | `make equiv-rt` |
+| Gate-level test of the small synthesized netlist, closed mesh case | pass, 160 rays in 15,109 cycles | pass | `make gate-rt` |
+| Reset from unknown values, small synthesized and routed netlists | every control output known after reset (1,858 checks) | every control output known | `make gate-rt`, `make gate-rt-routed` |
 | Line coverage of the unit's RTL, small-size tests | 98.7% (1,617 of 1,638) | at least 90% | `make coverage-rt` |
 | Branch coverage, same runs | 98.7% (811 of 822) | at least 90% | `make coverage-rt` |
 | Functional cover points, same runs | 149 of 172 bins, 22 listed unreachable, one reachable bin not hit (known issues) | every bin hit or unreachable | `make coverage-rt` |
@@ -683,8 +692,15 @@ in each row. All simulation runs use seed 1 unless a row names others.
 ### Shadow-Ray Traversal Unit
 
 - The block is not released. Its proofs are not complete and do not run in
-  CI, its coverage does not run in CI, and its layout, equivalence and
-  gate-level runs are not complete, so no layout figure is given here.
+  CI, and its coverage does not run in CI.
+- The equivalence references of rt_trav, rt_intake and rt_small hold
+  unknown values, which the checker treats as any value. Most are selects in
+  front of registers that hold in that cycle. One is the setup's read of the
+  direction at axis code 3, which the axis choice never gives. rt_small and
+  rt_intake hold the reciprocal's 7,424-bit constant table, so the flow's
+  memory limit is raised to 8,192 bits for those two runs only.
+- The small whole block is 168,159 cells, because the box and triangle
+  pipelines keep their full arithmetic at every size.
 - `make coverage-rt` fails on one reachable bin: no test sends a beat of an
   unknown ID with an error response. No test writes CNT_CTRL, so the counter
   enable and clear are neither checked nor covered by the traversal tests.
