@@ -1157,7 +1157,7 @@ The figures are listed in the following table.
 ===============================  =====================  =====================  ==========  ======================
 Configuration                    Lines                  Branches               Bins        Measured by
 ===============================  =====================  =====================  ==========  ======================
-Small size, 20 runs, checked     832 of 846 (98.3%)     224 of 241 (92.9%)     95 of 95    make coverage
+Small size, 20 runs, checked     864 of 878 (98.4%)     234 of 251 (93.2%)     95 of 95    make coverage
 Full size, five tests            807 of 828 (97.5%)     208 of 238 (87.4%)     73 of 95    make coverage-lsu-full
 Both                             814 of 828 (98.3%)     221 of 238 (92.9%)     95 of 95    make coverage-lsu-full
 ===============================  =====================  =====================  ==========  ======================
