@@ -336,7 +336,7 @@ an exclusion that no longer matches exactly one source line.
 
 Verilator places line points on procedural code only. Continuous assignments
 and the functions of ``ttc_pkg`` and ``ttc_fp_pkg`` carry no point, so the
-figures cover the 1,502 lines of procedural code of the RTL and say nothing of
+figures cover the 1,514 lines of procedural code of the RTL and say nothing of
 the rest. Verilator 5.052 also never counts an ``if`` arm that holds only a
 ``return`` statement. The two such arms of ``align_limit`` in
 ``ttc_spipe_fp.sv`` ran, since their ``else`` arms count fewer calls than the
@@ -349,9 +349,14 @@ Configuration                    Lines                     Branches             
 ===============================  ========================  ====================  ======================
 Unit tests, full size            1,490 of 1,490 (100.0%)   565 of 567 (99.6%)    make coverage
 Top-level tests, small size      1,486 of 1,497 (99.3%)    557 of 566 (98.4%)    make coverage
-Both, the checked figure         1,502 of 1,502 (100.0%)   567 of 569 (99.6%)    make coverage
+Both, the checked figure         1,514 of 1,514 (100.0%)   573 of 577 (99.3%)    make coverage
 Corner-case and rate, full size  1,497 of 1,498 (99.9%)    572 of 576 (99.3%)    make coverage-top-full
 ===============================  ========================  ====================  ======================
+
+The checked row was measured again after the binary32 parts took width
+parameters for the traversal unit. The other rows were measured before that
+change and were not run again. Two of the four missed branches are arms of
+``ttc_fp_lza`` selected by a parameter that the operand collector never sets.
 
 Most of the time of ``make coverage`` goes to the C++ compile of the Verilator
 builds. Its wall time, which now includes the SIMT unit, is given in Section
