@@ -128,6 +128,11 @@ formal-rt-bmc:
 formal-rt-cover:
 	$(call formal_run,rt,rt,cover,rt_cover)
 
+# Traversal unit: reachability of a leaf hit, pops and a full stack
+.PHONY: formal-rt-cover-deep
+formal-rt-cover-deep:
+	$(call formal_run,rt,rt,deep,rt_deep)
+
 # Planted faults of the traversal unit proofs, each on its own copy of the RTL
 formal-rt-faults:
 	formal/rt/faults.sh $(FORMAL_BUILD)

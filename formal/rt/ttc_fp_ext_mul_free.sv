@@ -4,7 +4,9 @@
 // ============================================================================
 
 // Stands in for the product module of the same name in the proof harness
-// only, which it reads by name
+// only. The free value comes from a harness input by name, because the proof
+// reader ignores the anyseq attribute and would give every reader of an
+// undriven net a value of its own.
 module ttc_fp_ext_mul
   import ttc_fp_pkg::*;
 (

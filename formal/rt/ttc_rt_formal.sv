@@ -177,16 +177,6 @@ module ttc_rt_formal
     dut.u_trav.stage1_valid_q && dut.u_trav.s1_action != 2'd0
     && dut.u_trav.s1_cause_q == 2'd0 && dut.u_trav.s1_found_count_q > 3'd1);
 
-  c_pop : cover property (@(posedge clk_i) disable iff (!dut.rst_n)
-    dut.u_trav.stage1_valid_q && dut.u_trav.s1_action != 2'd0
-    && !(dut.u_trav.s1_cause_q == 2'd0 && dut.u_trav.s1_found_count_q != '0));
-
-  c_pop_below : cover property (@(posedge clk_i) disable iff (!dut.rst_n)
-    dut.u_trav.stage1_valid_q && dut.u_trav.s1_action == 2'd2);
-
-  c_hit_mid_leaf : cover property (@(posedge clk_i) disable iff (!dut.rst_n)
-    dut.u_trav.tri_hit && !dut.tri_result.last);
-
   c_error_beat : cover property (@(posedge clk_i) disable iff (!dut.rst_n)
     (dut.u_trav.box_live && dut.box_result.error)
     || (dut.u_trav.tri_live && dut.tri_result.error));
@@ -197,7 +187,21 @@ module ttc_rt_formal
   c_step_limit : cover property (@(posedge clk_i) disable iff (!dut.rst_n)
     dut.trav_end_valid && dut.trav_end.error == ErrStepLimit);
 
+`ifdef TTC_RT_DEEP_COVER
+  // A leaf hit needs a node step first, and pops and a full stack need two,
+  // past the depth of the cover task
+  c_hit_mid_leaf : cover property (@(posedge clk_i) disable iff (!dut.rst_n)
+    dut.u_trav.tri_hit && !dut.tri_result.last);
+
+  c_pop : cover property (@(posedge clk_i) disable iff (!dut.rst_n)
+    dut.u_trav.stage1_valid_q && dut.u_trav.s1_action != 2'd0
+    && !(dut.u_trav.s1_cause_q == 2'd0 && dut.u_trav.s1_found_count_q != '0));
+
+  c_pop_below : cover property (@(posedge clk_i) disable iff (!dut.rst_n)
+    dut.u_trav.stage1_valid_q && dut.u_trav.s1_action == 2'd2);
+
   c_stack_error : cover property (@(posedge clk_i) disable iff (!dut.rst_n)
     dut.trav_end_valid && dut.trav_end.error == ErrStack);
+`endif
 
 endmodule
