@@ -6,7 +6,8 @@
 # The cases and their expected results are written by the reference model
 -include dv/rt/model/model.mk
 
-RT_TB         := dv/rt/rt.f
+# The proofs' checkers run in every top-level test
+RT_TB         := dv/rt/rt.f -f dv/rt/formal_bind.f
 RT_CASE_DIR   = $(BUILD)/rt/cases
 RT_SMALL_DEF  := +define+TTC_RT_CFG_SMALL
 RT_SEEDS      := 1 2 3
