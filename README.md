@@ -457,6 +457,9 @@ in each row. All simulation runs use seed 1 unless a row names others.
 | Equivalence of the 8 routed netlists against the RTL | 8 of 8 proved | every netlist proved | `make equiv-rt` |
 | Gate-level test of the small synthesized netlist, closed mesh case | pass, 160 rays in 15,109 cycles | pass | `make gate-rt` |
 | Reset from unknown values, small synthesized and routed netlists | every control output known after reset (1,858 checks) | every control output known | `make gate-rt`, `make gate-rt-routed` |
+| One response per taken ray and none after its end, one burst per slot with its slot as ID and no reuse before the slot is quiet, every beat used once and in order with unknown IDs changing nothing, depth-first fetch order with records popped last in first out and the stack error, proof configuration with free test outcomes | proved by k-induction (depth 4) in 143 to 317 s, and bounded from reset at depth 20 | proved | `make formal-rt-prove`, `make formal-rt-bmc` |
+| Covers of the traversal proofs | an unknown-ID beat, every slot busy, an error beat, a push and a step-limit end reached within 36 steps. A hit in mid-leaf, a pop and a stack error not reached (known issues) | each case reached | `make formal-rt-cover` |
+| Planted faults of the traversal proofs | 12 of 12 caught | every fault caught | `make formal-rt-faults` |
 | Line coverage of the unit's RTL, small-size tests | 98.7% (1,617 of 1,638) | at least 90% | `make coverage-rt` |
 | Branch coverage, same runs | 98.7% (811 of 822) | at least 90% | `make coverage-rt` |
 | Functional cover points, same runs | 149 of 172 bins, 22 listed unreachable, one reachable bin not hit (known issues) | every bin hit or unreachable | `make coverage-rt` |
@@ -691,8 +694,15 @@ in each row. All simulation runs use seed 1 unless a row names others.
 
 ### Shadow-Ray Traversal Unit
 
-- The block is not released. Its proofs are not complete and do not run in
-  CI, and its coverage does not run in CI.
+- The block is not released. The response bound (every ray responds within
+  a stated number of cycles when memory and the response port answer within
+  stated waits) is neither stated in the datasheet nor proved, and "at least
+  one response per ray" rests on it. The proofs and the coverage of the block
+  do not run in CI. The proofs' covers do not reach a hit in mid-leaf, a pop
+  or a stack error within 36 steps, and a deeper cover run was stopped at
+  step 42. The proofs fix the step limit for a run, reset only at the start,
+  and rule out an R beat in the cycle of its own AR handshake. Two of the 12
+  planted faults fail only an invariant in the induction step.
 - The equivalence references of rt_trav, rt_intake and rt_small hold
   unknown values, which the checker treats as any value. Most are selects in
   front of registers that hold in that cycle. One is the setup's read of the
