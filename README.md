@@ -261,8 +261,9 @@ and its protocol models (`make model` and
 `make model-faults`). For the traversal unit these are `make synth-rt` and
 `make synth-rt-small`, `make pnr-rt`, `make equiv-rt`, `make gate-rt` and
 `make gate-rt-routed`, the whole-sweep reciprocal test
-(`make test-rt-arith-rcp-sweep`) and the coverage runs `make coverage-rt` and
-`make coverage-rt-full`. The commands of the team's own tools are kept in
+(`make test-rt-arith-rcp-sweep`), the coverage runs `make coverage-rt` and
+`make coverage-rt-full`, and the proofs `make formal-rt-prove`,
+`make formal-rt-bmc`, `make formal-rt-cover` and `make formal-rt-faults`. The commands of the team's own tools are kept in
 `tools/` (see `tools/README.rst`).
 
 ## Measured Results
