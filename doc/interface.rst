@@ -85,7 +85,7 @@ dec_valid_i            in     2                 Decode slot valid, one bit per s
 dec_slot_i             in     2 x decode        Decode slots (Section 4.1)
 dec_ready_o            out    2                 Decode slot taken
 dec_space_o            out    W                 Warp accepts slots and has room (registered)
-dec_credit_o           out    W                 One buffer entry freed by issue (registered)
+dec_credit_o           out    W                 One credit returned (registered)
 launch_valid_i         in     1                 Warp launch
 launch_warp_i          in     warp              Warp to launch
 launch_gen_i           in     2                 Launch generation of the new program
@@ -165,6 +165,16 @@ waits at a barrier never blocks the slots of another warp. Entries that are
 removed by an EXIT (Section 4.4) return no credit, and the fetch side starts
 again with two credits at the next launch of the warp.
 
+A slot that is dropped because its gen differs from the current generation of
+an active or waiting warp also returns its credit, unless an EXIT of that warp
+issues in the same cycle. The block owes such credits and pays them one per
+cycle, in the cycle after a cycle in which no instruction of the warp issues
+and a credit is owed, counting the drops of that cycle. A slot dropped in
+cycle t with nothing else pending for the warp therefore returns its credit in
+t+1. ``dec_credit_o[w]`` carries one credit per cycle, so an issue in the same
+cycle delays an owed credit by one cycle. Credits still owed when an EXIT of
+the warp issues are not paid.
+
 ``dec_space_o[w]`` is a registered copy of "warp w accepts slots and has a free
 entry". It is advisory and carries no guarantee beyond the credit rule.
 
@@ -173,18 +183,19 @@ entry". It is advisory and carries no guarantee beyond the credit rule.
 
 The outcome of a slot for warp w is given in the following table, in order of
 precedence. A dropped slot is taken (``dec_ready_o`` high) and changes nothing
-else.
+else, apart from the credit that a stale slot returns.
 
-========================================================  ===========================
+========================================================  ==============================
 Condition in the cycle of the slot                        Outcome
-========================================================  ===========================
+========================================================  ==============================
 Warp w has never been launched since reset                Dropped, error ERR_DECODE
-Warp w is free or draining, or gen differs from the        Dropped silently
-warp's current generation
+Warp w is free or draining                                Dropped silently
+Warp w active or waiting, gen differs from the warp's     Dropped silently, its credit
+current generation                                        returns (Section 4.2)
 EXIT of warp w issues in the same cycle                   Dropped silently
 Warp w active or waiting, gen matches, entry free         Accepted
 Otherwise                                                 Not taken (ready low)
-========================================================  ===========================
+========================================================  ==============================
 
 Slot 1 is never accepted ahead of slot 0 for the same warp. When slot 0 is not
 taken, slot 1 of the same warp is not accepted either. A slot 1 that is dropped
@@ -638,6 +649,7 @@ Path                                                           Cycles
 =============================================================  ======================
 Launch to first slot accepted                                  1
 Issue to ``dec_credit_o`` pulse of the freed entry             1
+Stale slot dropped to its ``dec_credit_o`` pulse, no issue     1
 Issue to dispatch valid, register sources                      3
 Issue to dispatch valid, no register source                    2
 Issue to scalar pipeline request                               3
@@ -721,7 +733,9 @@ Both decode slots name one warp                           Slot 0 is older; slot 
 Launch of warp w and a slot for w                         The slot sees the state before the launch
 Launch of warp w in the cycle ``warp_done_o[w]`` is high  Accepted
 Barrier release of warp w in the cycle its BAR issues     Ignored, ERR_RELEASE
-EXIT of warp w and a slot for w                           Slot dropped silently
+EXIT of warp w and a slot for w                           Slot dropped silently, no credit returns
+Issue of warp w and a stale slot for w                    The issue's credit first, the slot's in
+                                                          the next cycle without an issue
 Two ready instructions, one slot                          Order free (greedy, then oldest launch)
 Scalar-eligible instruction, scalar collector busy        Waits, or overflows when MODE.OVF is set
 Two collectors ready for the SIMD ports                   Each goes to one port, order free
