@@ -7,7 +7,7 @@ set clock_period   2500
 set input_max      500
 set input_min      50
 set output_max     500
-set output_min     50
+set output_min     -30
 
 create_clock -name clk -period $clock_period [get_ports clk_i]
 
@@ -21,7 +21,9 @@ create_clock -name clk_ports -period $clock_period
 set_clock_uncertainty -setup 100 [get_clocks {clk clk_ports}]
 set_clock_uncertainty -hold  20  [get_clocks {clk clk_ports}]
 
-# Port budgets
+# Port budgets. Every input assumes that its driver holds the data until
+# input_min after the edge, so every output is held to that: with the hold
+# uncertainty, an output minimum of -30 ps asks for 50 ps after the edge.
 set clock_index [lsearch [all_inputs] [get_ports clk_i]]
 set data_inputs [lreplace [all_inputs] $clock_index $clock_index]
 set_input_delay  -max $input_max  -clock clk_ports $data_inputs
@@ -29,5 +31,10 @@ set_input_delay  -min $input_min  -clock clk_ports $data_inputs
 set_output_delay -max $output_max -clock clk_ports [all_outputs]
 set_output_delay -min $output_min -clock clk_ports [all_outputs]
 
-# The reset release is synchronized inside the block, so its input is not timed
-set_false_path -from [get_ports rst_ni]
+# Only the reset synchronizer takes the raw reset, whose release is
+# asynchronous. Everywhere else the reset input of a run is the synchronized
+# reset and is timed like any other input, with recovery and removal checks.
+set reset_sync_flops [get_cells -quiet -hierarchical {*u_rst_sync*sync_q* sync_q*}]
+if {[llength $reset_sync_flops] > 0} {
+  set_false_path -from [get_ports rst_ni] -to $reset_sync_flops
+}
