@@ -25,7 +25,8 @@ flow() {
     make -j1 --no-print-directory -f "$FLOW_HOME/Makefile" \
       DESIGN_CONFIG="$root/syn/config.mk" PNR_RUN="$run" WORK_HOME="$work" \
       NUM_CORES="$cores" OPENROAD_EXE="$(command -v laypnr)" PNR_TOOL=laypnr \
-      POST_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" "$@"
+      POST_FLOORPLAN_TCL="$root/tools/pnr_align.tcl" \
+      PRE_CTS_TCL="$root/tools/pnr_hold.tcl" PRE_GLOBAL_ROUTE_TCL="$root/tools/pnr_hold.tcl" "$@"
 }
 
 # A new run starts from empty folders. The last finished netlist stays in
