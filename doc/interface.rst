@@ -268,7 +268,8 @@ Opcodes      Class        Executed by
 The operations are listed in the following table. a, b and c are operands 0, 1
 and 2. "Sources" is the number of operands. When ``imm_valid`` is set, the
 immediate replaces the last operand and the register named in that source field
-is not read. Instructions with no destination ignore ``dst``.
+is not read. Instructions with no destination ignore ``dst``. Operations with no
+source (LANE and the control instructions) ignore ``imm_valid`` and ``imm``.
 
 ======  ===========  =======  ===  ================================================
 Code    Name         Sources  Dst  Result
@@ -383,9 +384,10 @@ different warps. Which warp issues is free within the rules of this section.
 
 An instruction retires at issue when it is a control instruction, a reserved
 opcode, or an ALU, SFU or memory instruction with an all-zero active mask. Such
-an instruction takes no collector, reads no register, is not dispatched, writes
-nothing and changes no scoreboard state. A reserved opcode also sets
-ERR_STATUS bit ERR_OPCODE. Control instructions ignore the active mask.
+an instruction issues on the vector slot, takes no collector, reads no register,
+is not dispatched, writes nothing and changes no scoreboard state. A reserved
+opcode also sets ERR_STATUS bit ERR_OPCODE. Control instructions ignore the
+active mask.
 
 Every other instruction issues once its warp is active, no source has a pending
 write (RAW), its destination has no pending write (WAW) and no pending read
@@ -563,7 +565,8 @@ mapped registers never fail.
 9.2 Register Map
 ----------------
 
-The registers are listed in the following table.
+The registers are listed in the following table. Bits outside the listed fields
+are reserved. They read as zero and ignore writes.
 
 ======  ===========  ======  ===========  ===================================================
 Offset  Name         Access  Reset        Fields
@@ -583,7 +586,9 @@ tags. MODE.OVF allows overflow of scalar work to the SIMD pipelines. MODE.COMP
 turns uniform compression on. MODE.FTZ flushes binary32 subnormals. A mode
 written in cycle t applies to every instruction that issues after t. STATUS.IDLE
 is high when no buffer entry, collector, pipeline stage, writeback queue entry,
-pending write or pending read remains.
+pending write or pending read remains. A read in cycle t shows the state at the
+start of cycle t. A slot or result taken in cycle t is not yet counted, and an
+entry that leaves in cycle t still is.
 
 9.3 Counters
 ------------
@@ -594,7 +599,7 @@ instruction that issues is counted in exactly one of the first five.
 ===  ==============  ===================================================================
 n    Name            Counts
 ===  ==============  ===================================================================
-0    ISSUE_VEC       Issues on the vector slot that are not overflow issues
+0    ISSUE_VEC       Other issues on the vector slot that are not overflow issues
 1    ISSUE_SCA       Issues on the scalar slot
 2    ISSUE_OVF       Overflow issues
 3    ISSUE_ZERO      ALU, SFU and memory instructions with an all-zero mask
@@ -641,7 +646,8 @@ Bit  Name         Event                                                     Outc
 ==========
 
 The latencies with no contention are listed in the following table. They are
-minimum figures. Bank conflicts, busy collectors and port backpressure add to
+exact in an otherwise idle block for an instruction whose register sources lie
+in different banks. Bank conflicts, busy collectors and port backpressure add to
 them, and the order in which they resolve is free within the bounds below.
 
 =============================================================  ======================
@@ -652,7 +658,8 @@ Issue to ``dec_credit_o`` pulse of the freed entry             1
 Stale slot dropped to its ``dec_credit_o`` pulse, no issue     1
 Issue to dispatch valid, register sources                      3
 Issue to dispatch valid, no register source                    2
-Issue to scalar pipeline request                               3
+Issue to scalar pipeline request, register sources             3
+Issue to scalar pipeline request, no register source           2
 Scalar pipeline request to result                              4
 Last subarray write of a result to pending write cleared       2
 =============================================================  ======================
@@ -700,24 +707,25 @@ The bound is proved at the small configuration by ``make formal-dispatch``,
 which takes the credit delay as ``make formal-credit`` proves it.
 
 The peak issue rate is one vector and one scalar instruction in every cycle. It
-is reached on a stream of independent instructions from many warps, with the
-neighbours always ready, results returned within three cycles and a slot
-presented whenever the fetch side holds a credit. The peak-rate test
-(``make test-top-peak-rate``) runs 32 warps in hint-plus-U mode with compression
-and overflow forbidden. Each warp sets up four source registers, one in each
-bank, and waits at a barrier. After it, half of the warps issue vector
-instructions that read the sources, which are not uniform, with their active
-lanes in quads 1 to 3. The other half issue scalar-eligible instructions that
-read one U-tagged source, with an immediate as any second operand. Every
-instruction writes the next of 24 destinations and reads no result of the
-stream. The cycles up to the barrier release of the last warp, and 32 cycles
-after it, are fill and are excluded. Each of the next 1,024 cycles must hold one
-issue on each slot. The scalar-rate test (``make test-top-scalar-rate``)
-requires the same of the scalar slot when every warp runs the scalar part of the
-stream, with overflow forbidden and allowed. Quad 0 carries every U read and
-compressed write, so vector instructions with active lanes in quad 0 would need
-all four quad-0 subarrays in every cycle, and such a stream cannot run at the
-peak.
+is reached on the stream of the peak-rate test below, with the neighbours always
+ready, results returned within three cycles and a slot presented whenever the
+fetch side holds a credit. The peak-rate test (``make test-top-peak-rate``) runs
+32 warps in hint-plus-U mode with compression and overflow forbidden. Each warp
+sets up its four sources in registers 1 to 4, one in each bank, so that warps
+at one point of the stream read different banks, and waits at a barrier. After
+it, half of the warps issue vector instructions that read the sources, which
+are not uniform, with their active lanes in quads 1 to 3. The other half issue
+scalar-eligible instructions that read one U-tagged source, with an immediate
+as any second operand. Every instruction writes the next of registers 8 to 31
+and reads no result of the stream. The cycles up to the barrier release of the
+last warp, and 32 cycles after it, are fill and are excluded. Each of the next
+1,024 cycles must hold one issue on each slot. The scalar-rate test
+(``make test-top-scalar-rate``) requires the same of the scalar slot when every
+warp runs the scalar part of the stream, with overflow forbidden and allowed.
+The rate falls when the warps read one bank in step, because their reads then
+wait for the same subarrays. Quad 0 carries every U read and compressed write,
+so vector instructions with active lanes in quad 0 would need all four quad-0
+subarrays in every cycle, and such a stream cannot run at the peak either.
 
 12. Contention Outcomes
 =======================

@@ -285,8 +285,8 @@ clock.
 | (b) IPC, hint plus U with compression and overflow forbidden, against scalarization off, five kernels together | 5.6% higher | no more than 5% lower | `make test-top-kernels` |
 | (b) per kernel | -2.7%, +2.5%, +2.1%, +13.8%, +7.8% | no more than 5% lower | `make test-top-kernels` |
 | (c) Scalar pipelines against softfloatpy, 100,000 operand sets per subnormal mode | 100,000 of 100,000 in IEEE and in flush mode | bit for bit | `make test-spipe` |
-| Peak issue rate, stream of the interface specification (Section 11), 1,024-cycle window | 1,024 of 1,024 cycles with a vector and a scalar issue | one of each in every cycle | `make test-top-peak-rate` |
-| Scalar slot, scalar part of that stream in every warp, overflow forbidden and allowed | 1,024 of 1,024 cycles in each mode | one in every cycle | `make test-top-scalar-rate` |
+| Peak issue rate, stream of the interface specification (Section 11) with sources in registers 1 to 4 and destinations in registers 8 to 31, 1,024-cycle window | 1,024 of 1,024 cycles with a vector and a scalar issue | one of each in every cycle | `make test-top-peak-rate` |
+| Scalar slot, scalar part of that stream (sources in registers 1 to 4, destinations in registers 8 to 31) in every warp, overflow forbidden and allowed | 1,024 of 1,024 cycles in each mode | one in every cycle | `make test-top-scalar-rate` |
 | Line coverage of the RTL, full-size unit tests and small-size top-level tests | 100.0% (1,514 of 1,514) | at least 90% | `make coverage` |
 | Branch coverage, same runs | 99.3% (573 of 577) | at least 90% | `make coverage` |
 | Functional cover points | 383 of 407 bins, 465 of 469 with the full-size corner-case run | unreached bins listed with reasons | `make coverage`, `make coverage-top-full` |
