@@ -256,8 +256,9 @@ threads stay ready. The leader PC is chosen by the first rule that applies.
    the pointer.
 
 A pass that does not rotate adds one to the fairness counter. Rules 2 and 3
-never clear it. A launch is not an event. It clears the counter, sets the
-pointer to thread N - 1, and its group is every launched thread.
+never clear it. A launch is not an event. Its pass adds nothing and clears the
+counter, so the counter is zero after a launch. It also sets the pointer to
+thread N - 1, and its group is every launched thread.
 
 The policy and the fairness limit are those in the CTRL register in the cycle
 in which the request was taken.
@@ -287,7 +288,9 @@ bound.
 
 The error cases are listed in the following table. Each is counted, sets its
 sticky bit in ERR_STATUS, and raises ``irq_o`` while its bit in IRQ_ENABLE is
-set. A check looks at the warp's state in the cycle in which the request is
+set. EVENT_DROP and LAUNCH_DROP are set in the cycle in which the request is
+taken, and FAULT in the cycle in which the fault response enters the queue.
+A check looks at the warp's state in the cycle in which the request is
 taken. A warp is free after reset and after its done or fault response has
 entered the queue, is busy from the cycle after a request for it is taken until
 its response has entered the queue, and is running otherwise.
@@ -349,9 +352,10 @@ never fail.
 10.2 Register Map
 -----------------
 
-The registers are listed in the following table. ``Lmax`` is the largest
-fairness limit, 2 to the limit width minus one (255 at full size, 3 in the
-proof configuration).
+The registers are listed in the following table. Bits outside the listed
+fields are reserved. They read as zero and ignore writes. ``Lmax`` is the
+largest fairness limit, 2 to the limit width minus one (255 at full size, 3 in
+the proof configuration).
 
 ======  ===========  ======  ============  ======================================================
 Offset  Name         Access  Reset         Fields
@@ -371,13 +375,16 @@ Offset  Name         Access  Reset         Fields
 0x104   CNT_n_HI     RO      0             Counter n, bits 63:32, at 0x104 + 8n
 ======  ===========  ======  ============  ======================================================
 
-ERR_STATUS.WARP is loaded in a cycle in which an error bit is set and no other
-bit stays set after that cycle's write of ERR_STATUS, and holds the warp of
-that error. It reads zero while all
-three bits are clear. A write of 1 clears an error bit, and a bit set in the
-same cycle as a write of 1 to clear it stays set. ``irq_o`` is high while any
-bit of ERR_STATUS is set whose IRQ_ENABLE bit is set, from the cycle after the
-bit is set.
+STATUS.IDLE read in cycle t shows the state at the start of cycle t. A request
+taken in cycle t is not yet counted, and a response that leaves in cycle t
+still is.
+
+ERR_STATUS.WARP is loaded in a cycle in which an error occurs while every error
+bit is clear or is cleared by that cycle's write of ERR_STATUS, and holds the
+warp of that error. It reads zero while all three bits are clear. A write of 1
+clears an error bit, and a bit set in the same cycle as a write of 1 to clear
+it stays set. ``irq_o`` is high while any bit of ERR_STATUS is set whose
+IRQ_ENABLE bit is set, from the cycle after the bit is set (Section 8).
 
 10.3 Counters
 -------------

@@ -76,8 +76,9 @@
 #define TTC_SIMT_ERR_FAULT_MASK         0x00000004u
 #define TTC_SIMT_ERR_ALL_MASK           0x00000007u
 
-/* Warp of the first error, in ERR_STATUS only. It reads zero while no
- * error bit is set. */
+/* Warp of an error that occurs while every error bit is clear or is cleared
+ * by the same write, in ERR_STATUS only. It reads zero while no error bit is
+ * set. */
 #define TTC_SIMT_ERR_WARP_SHIFT         16u
 #define TTC_SIMT_ERR_WARP_MASK          0x001f0000u
 
