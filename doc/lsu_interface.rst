@@ -416,7 +416,12 @@ registered and stays unchanged until it is taken. When it is taken, or while no
 slot is offered, the next offer is the first complete slot in round-robin order
 that starts at the slot after the one offered last. A complete slot therefore
 waits for at most ``NumSlots - 1`` other global loads to be written back
-before its own offer, whatever the order in which slots complete.
+before its own offer, whatever the order in which slots complete. At the port,
+at most ``NumSlots + 1`` other global load writebacks are taken after the cycle
+of a load's last R beat and before its own. The count is the ``NumSlots - 1``
+above, plus the one in the writeback register when the slot completes, plus
+one taken in the cycle between the beat and the completion, which comes two
+cycles after the beat.
 
 7. Fences
 =========
@@ -655,8 +660,8 @@ No.  Case                                            Outcome
 19   Shared, global and fence results ready          Round robin. The order is free except as Section 9 states
      together
 20   Shared and global access to one address value   Unrelated, because the spaces are separate memories
-21   Clear of ERR_STATUS and a new error in one      The new error's bit is set. If it is the first error since
-     cycle                                           all bits were clear, WARP takes its warp
+21   Clear of ERR_STATUS and a new error in one      The new error's bit is set. WARP takes its warp if the clear
+     cycle                                           leaves no bit set that was set before (Section 12.3)
 22   Errors of two kinds in one cycle                Both bits are set and both are counted. WARP, if loaded,
                                                      takes the warp of the lower-numbered kind
 23   CNT_CTRL.CLEAR and a counted event in one       Free. A test clears the counters only while the unit is idle
@@ -703,7 +708,8 @@ fail.
 -----------------
 
 The registers are listed in the following table. The C header
-``ttc_lsu_regs.h`` in ``sw/`` gives the same offsets and fields.
+``ttc_lsu_regs.h`` in ``sw/`` gives the same offsets and fields. Bits outside
+the listed fields are reserved. They read as zero and ignore writes.
 
 ======  ===========  ======  ============  ======================================================
 Offset  Name         Access  Reset         Fields
@@ -732,16 +738,20 @@ CONFIG1      0x10200100    0x04080020    0x02040004
 ===========  ============  ============  ============
 
 STATUS.IDLE is high when no request, instruction, pass, sector request,
-outstanding entry, gather slot, pending fence or held writeback remains in the
-unit, and all epoch counts are zero.
+outstanding entry, gather slot, pending fence, held writeback, or R or B
+response being looked up (in the cycle after its handshake) remains in the
+unit, and all epoch counts are zero. A read in cycle t shows the state at the
+start of cycle t. A request taken in cycle t is not yet counted, and an entry
+that leaves in cycle t still is.
 
 12.3 Error Status and Interrupt
 -------------------------------
 
 A write of 1 clears an error bit, and a bit set in the same cycle as a write of
-1 to clear it stays set. ERR_STATUS.WARP holds the warp of the first error
-since all error bits were last clear. Bits of WARP above the warp width read
-zero, and WARP reads zero while no error bit is set. ``irq_o`` is the
+1 to clear it stays set. ERR_STATUS.WARP is loaded in a cycle in which an
+error occurs while every error bit is clear or is cleared by that cycle's write
+of ERR_STATUS, and holds the warp of that error. Bits of WARP above the warp
+width read zero, and WARP reads zero while no error bit is set. ``irq_o`` is the
 registered OR of ERR_STATUS and IRQ_ENABLE bit by bit, so it follows them one
 cycle later.
 

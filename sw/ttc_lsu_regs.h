@@ -63,8 +63,9 @@
 #define TTC_LSU_ERR_ILLEGAL_MASK        0x00000040u
 #define TTC_LSU_ERR_ALL_MASK            0x0000007fu
 
-/* Warp of the first error, in ERR_STATUS only. It reads zero while no
- * error bit is set. */
+/* Warp of an error that occurs while every error bit is clear or is cleared
+ * by the same write, in ERR_STATUS only. It reads zero while no error bit is
+ * set. */
 #define TTC_LSU_ERR_WARP_SHIFT          16u
 #define TTC_LSU_ERR_WARP_MASK           0x001f0000u
 
