@@ -3,9 +3,9 @@
 .. Traversal unit ports, arithmetic, rules and registers
 .. ===========================================================================
 
-==============================================
+===============================================
 Titicaca-OC Shadow-Ray Traversal Unit Datasheet
-==============================================
+===============================================
 
 1. Function
 ===========
@@ -332,7 +332,7 @@ L and H the lower and upper corners.
 4. entry = max(tmin, near[x], near[y], near[z]) and
    exit = min(tmax, far[x], far[y], far[z]).
 5. The box is hit when entry is not +infinity, exit is not -infinity, and
-   either entry <= exit or rnd(entry - exit) <= max(|entry|, |exit|) x 2^-21.
+   either entry <= exit or rnd(entry - exit) <= max(\|entry\|, \|exit\|) x 2^-21.
 
 In step 5, entry > exit implies that both are finite, and the right side is
 exact because it only moves the exponent. Infinite box coordinates follow the
@@ -349,10 +349,10 @@ subtraction and the product), each with a relative error of at most
 u = 2^-24, so it lies within a relative error gamma = (1 + u)^3 - 1 of the
 exact distance. tmin and tmax carry no error. If the exact entry does not
 exceed the exact exit, the computed ones satisfy
-entry - exit <= (|entry| + |exit|) gamma / (1 - gamma)
-<= max(|entry|, |exit|) x 2 gamma / (1 - gamma), and
+entry - exit <= (\|entry\| + \|exit\|) gamma / (1 - gamma)
+<= max(\|entry\|, \|exit\|) x 2 gamma / (1 - gamma), and
 2 gamma / (1 - gamma) < 8u = 2^-21. Rounding is monotone and the bound
-max(|entry|, |exit|) x 2^-21 is representable, so rnd(entry - exit) does not
+max(\|entry\|, \|exit\|) x 2^-21 is representable, so rnd(entry - exit) does not
 exceed it either. Because no operation overflows or underflows in the
 extended format, the relative bound holds for subnormal, tiny and
 largest-finite values alike. A NaN axis of step 3 is exact, because the ray
@@ -576,8 +576,9 @@ No.  Case                                            Outcome
 -----------------
 
 The registers are listed in the following table. Every register is 32 bits
-wide and word-aligned. A read of an unlisted offset returns 0, and a write to
-a read-only or unlisted offset is refused with PSLVERR.
+wide and word-aligned. An access to an unlisted or misaligned offset, a write to
+a read-only register and a write whose strobes are not all set are refused with
+PSLVERR and change nothing. A refused read returns 0.
 
 ========  ==============  =======  ==============  ==================================================
 Offset    Name            Access   Reset           Contents
@@ -596,7 +597,8 @@ Offset    Name            Access   Reset           Contents
 10.2 Fields
 -----------
 
-The fields are listed in the following table.
+The fields are listed in the following table. Bits outside the listed fields
+are reserved. They read as zero and ignore writes.
 
 ==============  ========  ================================================================
 Register        Bits      Field
@@ -613,26 +615,28 @@ ERR_STATUS      2         Memory
 ERR_STATUS      3         Stack
 ERR_STATUS      4         Step limit
 ERR_STATUS      5         Protocol
-ERR_STATUS      31:16     Tag of the first error since every bit was clear, 0 while none
+ERR_STATUS      31:16     Tag of an error (below), 0 while no bit is set
 IRQ_ENABLE      5:0       Enables of the ERR_STATUS bits
 CNT_CTRL        0         Counting enabled
 CNT_CTRL        1         Write 1 to clear every counter, reads 0
 STEP_LIMIT      15:0      Step limit (step count width of the configuration)
 ==============  ========  ================================================================
 
-``irq_o`` is high while a bit of ERR_STATUS and its enable are both set. A
-write of one to an ERR_STATUS bit clears it, and an error in the same cycle
-wins over the clear. STEP_LIMIT can be written only while the unit is idle.
-A write while a ray is in flight is refused with PSLVERR and leaves the
-register unchanged. A read of a counter's low half latches its high half,
-so the low half must be read first.
+The tag is loaded in a cycle in which an error occurs while every error bit is
+clear or is cleared by that cycle's write of ERR_STATUS, and holds the tag of
+that error. ``irq_o`` is high while a bit of ERR_STATUS and its enable are both
+set. A write of one to an ERR_STATUS bit clears it, and an error in the same
+cycle wins over the clear. STEP_LIMIT can be written only while the unit is
+idle. A write while a ray is in flight is refused with PSLVERR and leaves the
+register unchanged. A read of a counter's low half latches its high half, so
+the low half must be read first.
 
 10.3 Counters
 -------------
 
 The counters are listed in the following table. A response is counted when it
-is taken. A beat with an error mark is counted as neither tested nor dropped,
-and an empty child's box counts as tested.
+is taken. A beat with an error mark for a ray that has not ended is counted as
+neither tested nor dropped, and an empty child's box counts as tested.
 
 =====  ==================  ===========================================================
 Index  Name                Counts

@@ -79,8 +79,9 @@
 #define TTC_RT_ERR_PROTOCOL_MASK        0x00000020u
 #define TTC_RT_ERR_ALL_MASK             0x0000003fu
 
-/* Tag of the first error, in ERR_STATUS only. It reads zero while no error
- * bit is set, and a protocol error carries tag 0. */
+/* Tag of an error that occurs while every error bit is clear or is cleared
+ * by the same write, in ERR_STATUS only. It reads zero while no error bit is
+ * set, and a protocol error carries tag 0. */
 #define TTC_RT_ERR_TAG_SHIFT            16u
 #define TTC_RT_ERR_TAG_MASK             0xffff0000u
 
