@@ -225,8 +225,8 @@ test-spipe: $(SPIPE_VECTORS)
 TOP_FILES  := dv/top/top.f -f dv/top/formal_bind.f dv/model/ttc_fp.c
 TOP_TESTS  := apb random errors reset zero_mask mem_order compress readers \
               scalar_rate exit_slots launch_release quad0 hazards simd_ports
-TOP_TESTS  += peak_rate expand_reader scalar_busy barrier_scalar lane_write reset_traffic
-SMALL_TESTS := random errors reset hazards exit_slots
+TOP_TESTS  += peak_rate expand_reader scalar_busy barrier_scalar lane_write reset_traffic relaunch_stale
+SMALL_TESTS := random errors reset hazards exit_slots relaunch_stale
 
 TOP_TARGETS := $(addprefix test-top-,$(subst _,-,$(TOP_TESTS))) \
                $(addprefix test-small-,$(subst _,-,$(SMALL_TESTS))) \

@@ -93,7 +93,13 @@ test-top-launch-release   Launches, barriers and releases in the first cycle all
 test-top-quad0            Every register in bank 0, mostly uniform, full masks
 test-top-hazards          Four or five registers per warp, every neighbour ready
 test-top-simd-ports       Both SIMD ports ready, and each one stalled in turn
-test-small-*              random, errors, reset, hazards and exit_slots at the small size
+test-top-relaunch-stale   A warp launched again while slots of its previous program arrive,
+                          each with a credit: two in its first two cycles, two in one cycle,
+                          one beside an issue of the warp and one beside its EXIT, with the
+                          other warps idle or running. Checks the cycle of every credit pulse
+                          by the credit rule and that the warp ends within 3,000 cycles
+test-small-*              random, errors, reset, hazards, exit_slots and relaunch_stale at the
+                          small size
 test-top-random-state     Random test from a random start state of every flop
 test-top-scalar-stream    Scalar stream trace in hint mode
 test-top-kernels          Five kernel traces in five modes each, then targets (a) and (b)
@@ -123,13 +129,17 @@ Section   Rule                          Tests                           Cover po
                                         top-level test
 4.1       Two slots per cycle, slot 0   test-frontend-full, every       cg_slot.x_slot_same
           older                         top-level test
-4.2       Credits, returned one cycle   test-frontend-full, and every   cg_port.x_port_outcome
-          after issue                   top-level test, whose fetch     (slot bins)
+4.2       Credits, returned one cycle   test-frontend-full,             cg_port.x_port_outcome
+          after issue, and the owed     test-top-relaunch-stale, and    (slot bins)
+          credits of stale slots        every top-level test, whose
+                                        reference model checks every
+                                        credit pulse and whose fetch
                                         model fails a slot that holds
                                         a credit and is not taken
 4.3       Slot outcomes and their       test-frontend-full,             cg_slot.x_slot_outcome
           order                         test-top-exit-slots,
-                                        test-top-errors
+                                        test-top-errors,
+                                        test-top-relaunch-stale
 4.4       Warp states, arrive,          test-frontend-full,             cg_warp.cp_event
           release, done                 test-top-launch-release,
                                         test-top-mem-order
@@ -220,7 +230,10 @@ Launch while warp_done_o is high  test-top-launch-release,              cg_warp.
 Release as BAR issues             test-frontend-full                    cg_error.cp_error (barrier)
                                   (launch_release_errors)
 EXIT and a slot of the warp       test-top-exit-slots,                  cg_warp.cp_event
-                                  test-frontend-full                    (exit_with_slot)
+                                  test-frontend-full,                   (exit_with_slot)
+                                  test-top-relaunch-stale (stale slot)
+Issue and a stale slot of the     test-top-relaunch-stale               None
+warp
 Two ready instructions            Every top-level test                  None
 Scalar collectors busy            test-top-scalar-busy,                 cg_pool.x_pool_ovf,
                                   test-frontend-full                    cg_stall.x_slot_ovf
@@ -319,13 +332,13 @@ top-level testbench at the small size in Verilator, runs them with seed 1, and
 reads Verilator's coverage files with ``dv/coverage/report.py``. The top-level
 build runs every top-level test that passes at the small size: apb, random,
 errors, reset, zero_mask, mem_order, compress, readers, exit_slots,
-launch_release, quad0, hazards and simd_ports, and the random, errors and reset
-tests again with seeds 2 to 8. The rate and corner-case tests need the 32 warps
-of the full size and run in Verilator only in the separate full-size run of
-Section 8.5. The coverage builds leave out the checkers of the proofs, which
-the simulator's top-level runs bind in. The same target also builds and runs
-the testbenches of the SIMT unit and of the load-store unit, whose figures are
-reported and checked apart (Sections 10.7 and 11.6).
+launch_release, quad0, hazards, simd_ports and relaunch_stale, and the random,
+errors and reset tests again with seeds 2 to 8. The rate and corner-case tests
+need the 32 warps of the full size and run in Verilator only in the separate
+full-size run of Section 8.5. The coverage builds leave out the checkers of the
+proofs, which the simulator's top-level runs bind in. The same target also
+builds and runs the testbenches of the SIMT unit and of the load-store unit,
+whose figures are reported and checked apart (Sections 10.7 and 11.6).
 
 Only the RTL is measured, because ``dv/coverage/scope.vlt`` turns coverage off
 in the testbench files. A line counts as hit when a statement on it ran. A

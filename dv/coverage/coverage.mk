@@ -95,7 +95,7 @@ COV_DATA      :=
 # Every top-level test that runs at the small size. The rate tests need the
 # warps of the full size.
 COV_TOP_TESTS ?= apb random errors reset zero_mask mem_order compress readers \
-                 exit_slots launch_release quad0 hazards simd_ports
+                 exit_slots launch_release quad0 hazards simd_ports relaunch_stale
 $(foreach t,$(COV_TOP_TESTS),$(eval $(call cov_run,top-small-$(t),top-small,tb_top,+test=$(t) +seed=$(COV_SEED))))
 
 # The random tests draw modes, masks and back-pressure from their seed, and

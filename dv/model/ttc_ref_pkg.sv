@@ -224,9 +224,10 @@ package ttc_ref_pkg;
     lane_mask_t  mask;
     logic        hint;
 
-    // issue
+    // issue, whose cycle is exact unless the credit pulses left a choice
     bit          issued;
     longint      issue_cycle;
+    bit          issue_exact;
     ttc_mode_t   mode;
     path_e       path;
     bit          eligible;
@@ -297,7 +298,50 @@ package ttc_ref_pkg;
     endfunction
   endclass
 
-    // ==========================================================================
+  // ==========================================================================
+  // Credit accounts
+  // ==========================================================================
+
+  // One account of a warp's credit pulses since its last settled point: the
+  // issues it assumes and their cycles, the credits still owed and the
+  // barrier and EXIT timing that follows. A pulse can come from an issue or
+  // from an owed credit, so several accounts may hold at once. An issue is
+  // committed to the model once every account holds it.
+  class ttc_account;
+    longint      issue_at[$];
+    int unsigned owed;
+    longint      active_from;
+    longint      wait_from;
+    longint      exit_at;
+
+    function new(longint active_from = 0);
+      this.owed        = 0;
+      this.active_from = active_from;
+      this.wait_from   = -1;
+      this.exit_at     = -1;
+    endfunction
+
+    function ttc_account copy();
+      ttc_account other;
+      other             = new(active_from);
+      other.issue_at    = issue_at;
+      other.owed        = owed;
+      other.wait_from   = wait_from;
+      other.exit_at     = exit_at;
+      return other;
+    endfunction
+
+    function bit same(ttc_account other);
+      return issue_at == other.issue_at && owed == other.owed && active_from == other.active_from &&
+             wait_from == other.wait_from && exit_at == other.exit_at;
+    endfunction
+
+    function bit waiting(longint at);
+      return wait_from >= 0 && at >= wait_from;
+    endfunction
+  endclass
+
+  // ==========================================================================
   // Per-warp state
   // ==========================================================================
 
@@ -315,6 +359,11 @@ package ttc_ref_pkg;
     bit          mem_pending[NumRegs];
     bit          written[NumRegs];
     int unsigned outstanding;
+
+    // credits
+    ttc_account  accounts[$];
+    longint      stale_cycle;
+    int unsigned stale_count;
 
     function new();
       state = WARP_NEVER;
@@ -352,6 +401,8 @@ package ttc_ref_pkg;
 
     // totals
     longint unsigned total_issued;
+    int unsigned     stale_drops;
+    int unsigned     open_issues;
     int unsigned     errors;
     int unsigned     test_errors;
     int unsigned     max_errors;
@@ -391,6 +442,9 @@ package ttc_ref_pkg;
         warp[w].mem_head    = 0;
         warp[w].outstanding = 0;
         warp[w].gen         = '0;
+        warp[w].accounts    = {};
+        warp[w].stale_cycle = -1;
+        warp[w].stale_count = 0;
         for (int r = 0; r < NumRegs; r++) begin
           warp[w].u[r]           = 0;
           warp[w].defined[r]     = '0;
@@ -424,6 +478,7 @@ package ttc_ref_pkg;
 
     // Returns whether the launch is accepted
     function bit launch(int unsigned w, gen_t gen, ttc_instr code[$]);
+      ttc_account account;
       if (!is_free(w)) begin
         expect_error(ERR_LAUNCH);
         return 0;
@@ -435,6 +490,9 @@ package ttc_ref_pkg;
       warp[w].next_issue = 0;
       warp[w].mem_head   = 0;
       warp[w].launches++;
+      account             = new(cycle + 1);
+      warp[w].accounts    = {account};
+      warp[w].stale_cycle = -1;
       for (int r = 0; r < NumRegs; r++) begin
         warp[w].u[r]           = 0;
         warp[w].defined[r]     = '0;
@@ -449,7 +507,10 @@ package ttc_ref_pkg;
     // ------------------------------------------------------------------------
 
     // Every slot that the fetch model presents holds a credit or is meant to
-    // be dropped, so the block must take it in the same cycle.
+    // be dropped, so the block must take it in the same cycle. A taken slot
+    // of an older generation of an active or waiting warp owes its credit,
+    // unless an EXIT of the warp issues in the same cycle, which only the
+    // pulses of the next cycle tell.
     function void slot(int unsigned index, ttc_decode_t value, bit ready, bit credited);
       int unsigned w;
       w = value.warp;
@@ -458,13 +519,171 @@ package ttc_ref_pkg;
         fail($sformatf("decode slot %0d for warp %0d (state %0d, gen %0d) not taken although the fetch side holds a credit",
                        index, w, warp[w].state, value.gen));
       end
+      if (ready && value.gen != warp[w].gen &&
+          (warp[w].state == WARP_ACTIVE || warp[w].state == WARP_WAITING)) begin
+        if (warp[w].stale_cycle != cycle) warp[w].stale_count = 0;
+        warp[w].stale_cycle = cycle;
+        warp[w].stale_count++;
+        stale_drops++;
+      end
     endfunction
 
     // ------------------------------------------------------------------------
-    // Issue, seen through the credit returned one cycle later
+    // Credits (interface specification, Section 4.2)
     // ------------------------------------------------------------------------
 
-    function void issue(int unsigned w, longint issue_cycle);
+    // An issue of the warp in cycle t returns a credit in t+1. A cycle
+    // without an issue pays one owed credit in the next cycle, counting the
+    // stale drops of the cycle itself. An EXIT voids what is owed and the
+    // drops of its own cycle.
+    function bit can_issue(ttc_warp ws, ttc_account account, longint at);
+      int unsigned index;
+      index = ws.next_issue + account.issue_at.size();
+      if (index >= ws.code.size() || account.exit_at >= 0 || account.wait_from >= 0) return 0;
+      if (at < account.active_from) return 0;
+      return ws.code[index].accept_cycle >= 0 && ws.code[index].accept_cycle <= at;
+    endfunction
+
+    function void add_account(ref ttc_account accounts[$], input ttc_account account);
+      foreach (accounts[i]) if (accounts[i].same(account)) return;
+      accounts.push_back(account);
+    endfunction
+
+    // The account after one cycle, with or without an issue of the warp
+    function ttc_account advance(ttc_warp ws, ttc_account account, bit issues, longint at, int unsigned drops,
+                                 output bit pulse);
+      ttc_account         next;
+      logic [OpWidth-1:0] op;
+      int unsigned        owed;
+      op    = issues ? ws.code[ws.next_issue + account.issue_at.size()].op : OP_NOP;
+      owed  = account.owed + ((op == OP_EXIT || account.exit_at >= 0) ? 0 : drops);
+      pulse = issues || owed > 0;
+      next  = account.copy();
+      if (issues) next.issue_at.push_back(at);
+      if (issues && op == OP_BAR) next.wait_from = at + 1;
+      if (op == OP_EXIT) begin
+        next.exit_at = at;
+        next.owed    = 0;
+      end else if (issues) begin
+        next.owed = owed;
+      end else if (owed > 0) begin
+        next.owed = owed - 1;
+      end
+      return next;
+    endfunction
+
+    // Called for every warp in every cycle with the pulse seen in that
+    // cycle, which answers for the cycle before.
+    function void credit(int unsigned w, bit pulse);
+      ttc_warp     ws;
+      ttc_account  kept[$];
+      ttc_account  account;
+      longint      at;
+      int unsigned drops;
+      bit          expected;
+      ws = warp[w];
+      at = cycle - 1;
+      if (ws.state == WARP_NEVER || ws.state == WARP_FREE) begin
+        if (pulse) fail($sformatf("dec_credit_o[%0d] high while the warp is free", w));
+        return;
+      end
+      drops = (ws.stale_cycle == at) ? ws.stale_count : 0;
+
+      // a settled account with nothing owed stays as it is without a pulse
+      if (!pulse && drops == 0 && ws.accounts.size() == 1 && ws.accounts[0].owed == 0 &&
+          ws.accounts[0].issue_at.size() == 0) return;
+
+      foreach (ws.accounts[a]) begin
+        for (int i = 0; i < 2; i++) begin
+          if (i == 1 && !can_issue(ws, ws.accounts[a], at)) continue;
+          account = advance(ws, ws.accounts[a], i, at, drops, expected);
+          if (expected == pulse) add_account(kept, account);
+        end
+      end
+
+      // carry on as if the pulse were an issue, so that one fault is
+      // reported once
+      if (kept.size() == 0) begin
+        if (pulse) fail($sformatf("dec_credit_o[%0d] high in cycle %0d with no issue or owed credit to return", w, cycle));
+        else       fail($sformatf("dec_credit_o[%0d] low in cycle %0d although a credit is owed (%0d drops in the cycle before)",
+                                  w, cycle, drops));
+        if (ws.accounts.size() != 0) account = ws.accounts[0];
+        else                         account = new(at);
+        account      = advance(ws, account, pulse && can_issue(ws, account, at), at, 0, expected);
+        account.owed = 0;
+        kept         = {account};
+      end
+
+      if (kept.size() > 64) test_error($sformatf("%0d credit accounts of warp %0d", kept.size(), w));
+      ws.accounts = kept;
+      settle(w);
+    endfunction
+
+    // Commits the issues that every account holds, at the earliest cycle
+    // that any account gives
+    function void settle(int unsigned w);
+      ttc_warp    ws;
+      ttc_account merged[$];
+      longint     first;
+      longint     last;
+      ws = warp[w];
+      forever begin
+        if (ws.accounts.size() == 0) return;
+        foreach (ws.accounts[a]) if (ws.accounts[a].issue_at.size() == 0) begin
+          merged = {};
+          foreach (ws.accounts[b]) add_account(merged, ws.accounts[b]);
+          ws.accounts = merged;
+          return;
+        end
+        first = ws.accounts[0].issue_at[0];
+        last  = first;
+        foreach (ws.accounts[a]) begin
+          if (ws.accounts[a].issue_at[0] < first) first = ws.accounts[a].issue_at[0];
+          if (ws.accounts[a].issue_at[0] > last)  last  = ws.accounts[a].issue_at[0];
+          void'(ws.accounts[a].issue_at.pop_front());
+        end
+        issue(w, first, first == last);
+      end
+    endfunction
+
+    // Keeps the accounts that agree with an event at the ports. Returns 0,
+    // and keeps them all, when none does.
+    function bit narrow(int unsigned w, ttc_account keep[$]);
+      if (keep.size() == 0) return 0;
+      warp[w].accounts = keep;
+      settle(w);
+      return 1;
+    endfunction
+
+    // A dispatch in cycle t shows an issue by t-2 (interface specification,
+    // Section 11)
+    function bit next_issued_by(int unsigned w, longint limit);
+      ttc_account keep[$];
+      foreach (warp[w].accounts[a]) begin
+        if (warp[w].accounts[a].issue_at.size() != 0 && warp[w].accounts[a].issue_at[0] <= limit) begin
+          keep.push_back(warp[w].accounts[a]);
+        end
+      end
+      return narrow(w, keep);
+    endfunction
+
+    function bit settled(int unsigned w);
+      return warp[w].accounts.size() <= 1 &&
+             (warp[w].accounts.size() == 0 || warp[w].accounts[0].issue_at.size() == 0);
+    endfunction
+
+    function string owed_text(int unsigned w);
+      string text;
+      text = "";
+      foreach (warp[w].accounts[a]) text = {text, $sformatf("%s%0d", (a == 0) ? "" : "/", warp[w].accounts[a].owed)};
+      return text;
+    endfunction
+
+    // ------------------------------------------------------------------------
+    // Issue, committed from the credit accounts
+    // ------------------------------------------------------------------------
+
+    function void issue(int unsigned w, longint issue_cycle, bit exact = 1);
       ttc_warp  ws;
       ttc_instr ins;
       ws = warp[w];
@@ -480,6 +699,8 @@ package ttc_ref_pkg;
       ws.next_issue++;
       ins.issued      = 1;
       ins.issue_cycle = issue_cycle;
+      ins.issue_exact = exact;
+      if (!exact) open_issues++;
       ins.mode        = mode;
       total_issued++;
       if (counting) window.push_back(ins);
@@ -600,23 +821,10 @@ package ttc_ref_pkg;
       int unsigned w;
       w  = d.warp;
       ws = warp[w];
-      ins = null;
-      if (port == PORT_LSU) begin
-        for (int i = ws.mem_head; i < ws.issued.size(); i++) begin
-          if (ws.issued[i].cls() == CLS_MEM && !ws.issued[i].dispatched) begin
-            ins = ws.issued[i];
-            break;
-          end
-        end
-      end else begin
-        for (int i = ws.issued.size() - 1; i >= 0; i--) begin
-          if (ws.issued[i].has_dst() && ws.issued[i].dst == d.dst &&
-              ws.issued[i].path != PATH_SCALAR) begin
-            ins = ws.issued[i];
-            break;
-          end
-        end
-      end
+      ins = find_dispatched(ws, port, d);
+
+      // an issue that the credit pulses left open must have taken place
+      while ((ins == null || ins.dispatched) && next_issued_by(w, cycle - 2)) ins = find_dispatched(ws, port, d);
       if (ins == null) begin
         fail($sformatf("port %s dispatched warp %0d op %02x dst r%0d, which has no issued instruction to match",
                        port.name(), w, d.op, d.dst));
@@ -642,6 +850,21 @@ package ttc_ref_pkg;
         execute_memory(ws, ins);
       end
       return ins;
+    endfunction
+
+    function ttc_instr find_dispatched(ttc_warp ws, port_e port, ttc_dispatch_t d);
+      if (port == PORT_LSU) begin
+        for (int i = ws.mem_head; i < ws.issued.size(); i++) begin
+          if (ws.issued[i].cls() == CLS_MEM && !ws.issued[i].dispatched) return ws.issued[i];
+        end
+        return null;
+      end
+      for (int i = ws.issued.size() - 1; i >= 0; i--) begin
+        if (ws.issued[i].has_dst() && ws.issued[i].dst == d.dst && ws.issued[i].path != PATH_SCALAR) begin
+          return ws.issued[i];
+        end
+      end
+      return null;
     endfunction
 
     function void check_port(port_e port, ttc_instr ins);
@@ -755,10 +978,14 @@ package ttc_ref_pkg;
     // Barrier and warp end
     // ------------------------------------------------------------------------
 
+    // An arrive bit in cycle t shows a warp waiting in t-1
     function void arrive_check(int unsigned w, bit arrive, bit arrive_before);
-      ttc_warp ws;
+      ttc_warp    ws;
+      ttc_account keep[$];
       ws = warp[w];
       if (!arrive) return;
+      foreach (ws.accounts[a]) if (ws.accounts[a].waiting(cycle - 1)) keep.push_back(ws.accounts[a]);
+      void'(narrow(w, keep));
       if (ws.state != WARP_WAITING) begin
         fail($sformatf("bar_arrive_o[%0d] high while the warp is not waiting (state %0d)", w, ws.state));
         return;
@@ -772,22 +999,42 @@ package ttc_ref_pkg;
       end
     endfunction
 
-    // Returns whether the release applies
+    // Returns whether the release applies. The stimulus releases only a warp
+    // whose barrier is settled in every account.
     function bit release_warp(int unsigned w);
-      if (warp[w].state != WARP_WAITING) begin
+      ttc_warp     ws;
+      int unsigned waiting;
+      ws = warp[w];
+      waiting = 0;
+      foreach (ws.accounts[a]) waiting += ws.accounts[a].waiting(cycle);
+      if (waiting != 0 && waiting != ws.accounts.size()) begin
+        test_error($sformatf("release of warp %0d while its credit accounts disagree on its barrier", w));
+      end
+      if (ws.state != WARP_WAITING || waiting == 0) begin
         expect_error(ERR_RELEASE);
         return 0;
       end
-      warp[w].state = WARP_ACTIVE;
+      foreach (ws.accounts[a]) begin
+        ws.accounts[a].wait_from   = -1;
+        ws.accounts[a].active_from = cycle + 1;
+      end
+      ws.state = WARP_ACTIVE;
       return 1;
     endfunction
 
+    // A warp ends two cycles after its EXIT issues at the earliest
+    // (interface specification, Section 4.4)
     function void done(int unsigned w);
-      ttc_warp ws;
+      ttc_warp    ws;
+      ttc_account keep[$];
       ws = warp[w];
+      foreach (ws.accounts[a]) begin
+        if (ws.accounts[a].exit_at >= 0 && ws.accounts[a].exit_at <= cycle - 2) keep.push_back(ws.accounts[a]);
+      end
+      void'(narrow(w, keep));
       if (ws.state == WARP_ACTIVE && ws.next_issue < ws.code.size() &&
           ws.code[ws.next_issue].op == OP_EXIT) begin
-        fail($sformatf("warp_done_o[%0d] without a credit for the issue of its EXIT", w));
+        fail($sformatf("warp_done_o[%0d] without a credit for the issue of its EXIT two cycles before", w));
         issue(w, cycle - 2);
       end
       if (ws.state != WARP_DRAINING) begin
@@ -806,7 +1053,8 @@ package ttc_ref_pkg;
           break;
         end
       end
-      ws.state = WARP_FREE;
+      ws.state    = WARP_FREE;
+      ws.accounts = {};
     endfunction
 
     // A register whose last write has landed, because a later reader of it

@@ -177,9 +177,9 @@ module tb_top;
   function automatic void report_hang();
     for (int w = 0; w < NumWarps; w++) begin
       if (env.fetch.fw[w].running || env.model.warp[w].state != WARP_NEVER) begin
-        $display("  warp %0d: state %0d issued %0d of %0d presented, credits %0d, arrive %0d",
+        $display("  warp %0d: state %0d issued %0d of %0d presented, credits %0d, owed %s, arrive %0d",
                  w, env.model.warp[w].state, env.model.warp[w].next_issue, env.fetch.fw[w].presented,
-                 env.fetch.fw[w].credits, bar_arrive[w]);
+                 env.fetch.fw[w].credits, env.model.owed_text(w), bar_arrive[w]);
       end
     end
     for (int w = 0; w < NumWarps; w++) begin
@@ -574,10 +574,11 @@ module tb_top;
       end
     end
     if (verbose) begin
-      $display("round %0d: mode %s, cycles %0d, barrier %s, injections %0d (%0d settled), errors expected %05b, slots without credit: %0d waited, %0d beside slot 0",
+      $display("round %0d: mode %s, cycles %0d, barrier %s, injections %0d (%0d settled), errors expected %05b, slots without credit: %0d waited, %0d beside slot 0, stale slots owing a credit %0d, issues of open cycle %0d",
                rounds_run, mode_name(env.model.mode), env.cycle - round_start,
                env.knobs.barrier_group ? "group" : "solo", env.injections, env.injected_settled,
-               env.model.err_expected, env.fetch.borrowed_waits, env.fetch.borrowed_pairs);
+               env.model.err_expected, env.fetch.borrowed_waits, env.fetch.borrowed_pairs,
+               env.model.stale_drops, env.model.open_issues);
     end
     end_of_run($sformatf("round %0d", rounds_run));
     if (inject_rate != 0) clear_race();
@@ -1060,6 +1061,8 @@ module tb_top;
   int unsigned vector_peak;
   longint      vector_full_cycle;
   longint      release_cycles[NumWarps][$];
+  longint      credit_cycles[NumWarps][$];
+  longint      done_cycles[NumWarps][$];
   longint      queue_full_cycle;
   ttc_wb_t     port_history[NumWbPorts][$];
 
@@ -1081,7 +1084,11 @@ module tb_top;
   function automatic void monitor_reset();
     vector_held = {};
     env.model.fresh = {};
-    for (int w = 0; w < NumWarps; w++) release_cycles[w] = {};
+    for (int w = 0; w < NumWarps; w++) begin
+      release_cycles[w] = {};
+      credit_cycles[w]  = {};
+      done_cycles[w]    = {};
+    end
     for (int p = 0; p < NumWbPorts; p++) port_history[p] = {};
     vector_full_cycle = -1;
     queue_full_cycle  = -1;
@@ -1120,9 +1127,11 @@ module tb_top;
     if (vector_held.size() > vector_peak) vector_peak = vector_held.size();
     if (vector_held.size() == TtcCfg.NumVcu) vector_full_cycle = env.cycle - 1;
 
-    // releases
+    // releases, credits and warp ends
     for (int w = 0; w < NumWarps; w++) begin
       if (env.driven.bar_release[w]) release_cycles[w].push_back(env.cycle);
+      if (out_bus.dec_credit[w]) credit_cycles[w].push_back(env.cycle);
+      if (out_bus.warp_done[w]) done_cycles[w].push_back(env.cycle);
     end
 
     // writeback queues: a port that refuses a result holds the last two it took
@@ -1147,7 +1156,9 @@ module tb_top;
 
   // Issues per slot and cycle, from the instructions issued since the
   // counters were last cleared. An issue is seen through the credit of the
-  // next cycle. Retire-at-issue and overflow issues use the vector slot.
+  // next cycle. Retire-at-issue and overflow issues use the vector slot. An
+  // issue beside an owed credit of its warp can leave its cycle open, and is
+  // then left out.
   int unsigned slot_vector[longint];
   int unsigned slot_scalar[longint];
 
@@ -1161,6 +1172,7 @@ module tb_top;
     slot_scalar.delete();
     foreach (env.model.window[i]) begin
       ins = env.model.window[i];
+      if (!ins.issue_exact) continue;
       if (on_scalar_slot(ins)) begin
         if (!slot_scalar.exists(ins.issue_cycle)) slot_scalar[ins.issue_cycle] = 0;
         slot_scalar[ins.issue_cycle]++;
@@ -1986,6 +1998,341 @@ module tb_top;
   endtask
 
   // ==========================================================================
+  // Corner case: stale slots after a relaunch
+  // ==========================================================================
+
+  localparam int unsigned RelaunchWarp  = (NumWarps > 4) ? 4 : NumWarps - 1;
+  localparam int unsigned RelaunchLimit = 3000;
+
+  bit relaunch_hung;
+
+  // 27 instructions: the lane index, a zero, 16 integer steps over four
+  // registers, a store of each of the four and EXIT
+  function automatic ttc_program relaunch_program(int unsigned w, word_t start);
+    ttc_program  prog;
+    ttc_gen      g;
+    vec_t        values[6];
+    logic [OpWidth-1:0] ops[6];
+    logic [OpWidth-1:0] op;
+    int unsigned dst;
+    int unsigned src;
+    word_t       imm;
+    ops = '{OP_IADD, OP_ISUB, OP_IMUL, OP_XOR, OP_OR, OP_SHL};
+    g = env.gen;
+    prog = new();
+    g.start(w);
+    void'(g.emit(prog, OP_LANE, 0, 0, 0, 0, 0, '0, FullMask, 0));
+    void'(g.emit(prog, OP_MOV,  1, 0, 0, 0, 1, 0, FullMask, 0));
+    for (int l = 0; l < NumLanes; l++) begin
+      values[0][l] = l;
+      values[1][l] = 0;
+    end
+    for (int i = 0; i < 16; i++) begin
+      dst = 2 + i % 4;
+      src = (i < 4) ? 0 : 2 + (i + 1) % 4;
+      op  = ops[rng.below(6)];
+      imm = (op == OP_SHL) ? rng.below(8) : start + 32'h111 * i;
+      void'(g.emit(prog, op, dst, src, 0, 0, 1, imm, FullMask, 0));
+      for (int l = 0; l < NumLanes; l++) values[dst][l] = alu_lane(op, 0, 0, values[src][l], imm, 0, l);
+    end
+    for (int r = 2; r < 6; r++) store_check(prog, r, 0, 6, 1, values[r]);
+    void'(g.emit(prog, OP_EXIT, 0, 0, 0, 0, 0, '0, '0, 0));
+    return prog;
+  endfunction
+
+  // Pulses of one warp for cycles first to last by the credit rule
+  // (interface specification, Section 4.2), from its issues, its stale
+  // drops and its EXIT. A pulse answers for the cycle before.
+  function automatic void rule_pulses(longint issues[$], longint drops[$], longint exit_at, longint first,
+                                      longint last, ref longint pulses[$]);
+    int unsigned owed;
+    pulses = {};
+    owed   = 0;
+    for (longint c = first; c <= last; c++) begin
+      bit issue;
+      if (exit_at >= 0 && c > exit_at) break;
+      if (c == exit_at) begin
+        pulses.push_back(c + 1);
+        break;
+      end
+      issue = 0;
+      foreach (issues[i]) issue |= issues[i] == c;
+      foreach (drops[i]) owed += drops[i] == c;
+      if (issue) begin
+        pulses.push_back(c + 1);
+      end else if (owed > 0) begin
+        pulses.push_back(c + 1);
+        owed--;
+      end
+    end
+  endfunction
+
+  function automatic string cycle_list(longint list[$]);
+    string text;
+    text = "";
+    foreach (list[i]) text = {text, $sformatf("%s%0d", (i == 0) ? "" : " ", list[i])};
+    return (text == "") ? "none" : text;
+  endfunction
+
+  // Every pulse of the warp from cycle first + 1 to last + 1 must be one
+  // that the rule gives
+  function automatic void check_pulses(int unsigned w, longint issues[$], longint drops[$], longint exit_at,
+                                       longint first, longint last, string what);
+    longint expected[$];
+    longint pulses[$];
+    longint seen[$];
+    rule_pulses(issues, drops, exit_at, first, last, expected);
+    pulses = credit_cycles[w];
+    foreach (pulses[i]) if (pulses[i] > first && pulses[i] <= last + 1) seen.push_back(pulses[i]);
+    if (verbose || seen != expected) begin
+      $display("  %s: issues %s, stale drops %s, EXIT %0d, pulses %s, expected %s", what, cycle_list(issues),
+               cycle_list(drops), exit_at, cycle_list(seen), cycle_list(expected));
+    end
+    if (seen != expected) begin
+      env.model.fail($sformatf("%s: dec_credit_o[%0d] pulses in cycles %s, the credit rule gives %s", what, w,
+                               cycle_list(seen), cycle_list(expected)));
+    end
+  endfunction
+
+  // Each wait below is bounded in cycles, so that a warp that never ends
+  // fails the test at once
+  task automatic wait_free(input int unsigned w, input string what);
+    longint limit;
+    limit = env.cycle + RelaunchLimit;
+    while (env.fetch.fw[w].running || !env.model.is_free(w)) begin
+      if (env.cycle >= limit) begin
+        env.model.fail($sformatf("warp %0d did not end within %0d cycles (%s)", w, RelaunchLimit, what));
+        report_hang();
+        relaunch_hung = 1;
+        return;
+      end
+      cycles(1);
+    end
+  endtask
+
+  task automatic wait_launch(input int unsigned w, input ttc_program prog, output longint grant);
+    longint limit;
+    limit = env.cycle + RelaunchLimit;
+    while (!(env.fetch.fw[w].running && env.fetch.fw[w].current == prog)) begin
+      if (env.cycle >= limit) begin
+        env.model.fail($sformatf("warp %0d was not launched again within %0d cycles", w, RelaunchLimit));
+        relaunch_hung = 1;
+        return;
+      end
+      cycles(1);
+    end
+    grant = env.fetch.fw[w].grant_cycle;
+  endtask
+
+  // Slots planned after this go out in cycle at
+  task automatic before_cycle(input longint at);
+    if (env.cycle >= at) env.model.test_error($sformatf("cycle %0d of a planned slot has passed", at));
+    while (env.cycle < at - 1) cycles(1);
+  endtask
+
+  task automatic send_plan();
+    cycles(1);
+    if (env.fetch.plan_valid[0] || env.fetch.plan_valid[1]) env.model.test_error("planned slots were not driven");
+    if (env.fetch.fw[RelaunchWarp].credits < 0) env.model.test_error("planned slot without a credit");
+  endtask
+
+  // The warp runs a first program to its end and is launched again. Slots
+  // of the first program then reach the block, each with a credit of the
+  // fetch side, in the cycles that the variant names:
+  //   serial  slot 0 in the first two cycles after the relaunch
+  //   pair    slot 0 and slot 1 in the first cycle
+  //   issue   the first new slot, then a stale one offset cycles later
+  //   exit    the EXIT alone in an idle block, then a stale one offset
+  //           cycles later
+  // The fetch side holds back its other slots of the warp until the pulses
+  // of these cycles are checked. Returns whether a stale drop met an issue
+  // or the EXIT of its warp.
+  task automatic relaunch_round(input string variant, input int unsigned offset, input bit traffic, output bit hit);
+    int unsigned w;
+    ttc_program  first;
+    ttc_program  second;
+    ttc_instr    head;
+    gen_t        old_gen;
+    longint      grant;
+    longint      start;
+    longint      last;
+    longint      done_at;
+    longint      exit_at;
+    longint      limit;
+    longint      issues[$];
+    longint      drops[$];
+    ttc_mode_t   mode;
+    string       what;
+    w   = RelaunchWarp;
+    hit = 0;
+    shake_knobs();
+    if (!traffic) steady_knobs();
+    env.knobs.pct_borrow    = 0;
+    env.knobs.pct_launch    = 100;
+    env.knobs.barrier_group = 0;
+    mode = pick_mode();
+    setup_run(mode);
+    what = $sformatf("%s, offset %0d%s, mode %s", variant, offset, traffic ? ", other warps running" : "",
+                     mode_name(mode));
+
+    // first program, to its end
+    first = relaunch_program(w, 32'h0100_0000 * (rounds_run + 1));
+    env.fetch.fw[w].todo.push_back(first);
+    if (traffic) begin
+      for (int o = 0; o < NumWarps; o++) if (o != w) env.fetch.fw[o].todo.push_back(env.gen.make_program(o, 0));
+    end
+    wait_launch(w, first, grant);
+    if (relaunch_hung) return;
+    old_gen = env.fetch.fw[w].gen;
+    wait_free(w, {"first program, ", what});
+    if (relaunch_hung) return;
+
+    // relaunch
+    second = relaunch_program(w, 32'h0100_0000 * (rounds_run + 1) + 32'h8000);
+    head   = second.code[0];
+    env.fetch.fw[w].gate = variant != "exit";
+    if (variant == "exit") env.fetch.fw[w].stop_seq = second.code.size() - 1;
+    env.fetch.fw[w].todo.push_back(second);
+    wait_launch(w, second, grant);
+    if (relaunch_hung) return;
+    issues  = {};
+    drops   = {};
+    exit_at = -1;
+    start   = grant;
+
+    case (variant)
+      "serial": begin
+        before_cycle(grant);
+        env.fetch.plan(0, w, 1, first.code[5].to_slot(old_gen));
+        send_plan();
+        env.fetch.plan(0, w, 1, first.code[6].to_slot(old_gen));
+        send_plan();
+        drops = {grant, grant + 1};
+        last  = grant + 2;
+      end
+      "pair": begin
+        before_cycle(grant);
+        env.fetch.plan(0, w, 1, first.code[5].to_slot(old_gen));
+        env.fetch.plan(1, w, 1, first.code[6].to_slot(old_gen));
+        send_plan();
+        drops = {grant, grant};
+        last  = grant + 2;
+      end
+      "issue": begin
+        // The first slot is a lane index with no register source. In an
+        // otherwise idle block it is dispatched exactly two cycles after its
+        // issue (interface specification, Section 11), which fixes the issue.
+        before_cycle(grant);
+        env.fetch.plan(0, w, 0);
+        if (offset == 0) env.fetch.plan(1, w, 1, first.code[5].to_slot(old_gen));
+        send_plan();
+        if (offset != 0) begin
+          before_cycle(grant + offset);
+          env.fetch.plan(0, w, 1, first.code[5].to_slot(old_gen));
+          send_plan();
+        end
+        drops = {grant + offset};
+        limit = env.cycle + RelaunchLimit;
+        while (!head.dispatched && env.cycle < limit) cycles(1);
+        if (!head.dispatched) begin
+          env.model.fail($sformatf("%s: the first slot of the relaunched warp was never dispatched", what));
+          relaunch_hung = 1;
+          return;
+        end
+        issues = {head.dispatch_cycle - 2};
+        if (head.issue_exact && head.issue_cycle != issues[0]) begin
+          env.model.fail($sformatf("%s: the credit pulses place the first issue in cycle %0d, its dispatch in cycle %0d",
+                                   what, head.issue_cycle, issues[0]));
+        end
+        last = ((issues[0] > drops[0]) ? issues[0] : drops[0]) + 2;
+        hit  = issues[0] == drops[0];
+      end
+      default: begin
+        // Nothing of the warp is in flight when its EXIT issues, so the
+        // warp ends exactly two cycles later (interface specification,
+        // Section 4.4), which fixes the EXIT.
+        limit = env.cycle + RelaunchLimit;
+        while (!(env.model.warp[w].next_issue == second.code.size() - 1 && env.neighbours_empty())) begin
+          if (env.cycle >= limit) begin
+            env.model.fail($sformatf("%s: the relaunched program did not reach its EXIT within %0d cycles", what,
+                                     RelaunchLimit));
+            report_hang();
+            relaunch_hung = 1;
+            return;
+          end
+          cycles(1);
+        end
+        wait_idle({"the relaunched program before its EXIT, ", what});
+        cycles(4);
+        start = env.cycle + 1;
+        before_cycle(start);
+        env.fetch.plan(0, w, 0);
+        if (offset == 0) env.fetch.plan(1, w, 1, first.code[5].to_slot(old_gen));
+        send_plan();
+        env.fetch.fw[w].stop_seq = -1;
+        if (offset != 0) begin
+          before_cycle(start + offset);
+          env.fetch.plan(0, w, 1, first.code[5].to_slot(old_gen));
+          send_plan();
+        end
+        drops = {start + offset};
+        wait_free(w, {"EXIT, ", what});
+        if (relaunch_hung) return;
+        done_at = (done_cycles[w].size() != 0) ? done_cycles[w][$] : -1;
+        if (done_at <= start) begin
+          env.model.fail($sformatf("%s: no warp_done_o[%0d] after the EXIT", what, w));
+          return;
+        end
+        exit_at = done_at - 2;
+        if (second.code[$].issue_exact && second.code[$].issue_cycle != exit_at) begin
+          env.model.fail($sformatf("%s: the credit pulses place the EXIT in cycle %0d, the warp end in cycle %0d",
+                                   what, second.code[$].issue_cycle, done_at));
+        end
+        last = done_at - 1;
+        hit  = drops[0] == exit_at;
+      end
+    endcase
+
+    // the pulses of the planned cycles, then the rest of the program
+    while (env.cycle <= last + 1) cycles(1);
+    check_pulses(w, issues, drops, exit_at, start, last, what);
+    env.fetch.fw[w].gate = 0;
+    wait_free(w, {"relaunched program, ", what});
+    if (relaunch_hung) return;
+    run_programs(what);
+  endtask
+
+  task automatic test_relaunch_stale();
+    string       variants[4];
+    int unsigned reached[4];
+    int unsigned hits[2];
+    bit          hit;
+    variants = '{"serial", "pair", "issue", "exit"};
+    reached  = '{0, 0, 0, 0};
+    hits     = '{0, 0};
+    relaunch_hung = 0;
+    for (int v = 0; v < 4; v++) begin
+      for (int offset = 0; offset < ((v < 2) ? 1 : 4); offset++) begin
+        relaunch_round(variants[v], offset, 0, hit);
+        if (relaunch_hung) return;
+        reached[v]++;
+        if (v >= 2) hits[v - 2] += hit;
+      end
+    end
+    for (int v = 0; v < 2; v++) begin
+      relaunch_round(variants[v], 0, 1, hit);
+      if (relaunch_hung) return;
+      reached[v]++;
+    end
+    $display("  stale slots owing a credit: %0d, issues of open cycle: %0d", env.model.stale_drops,
+             env.model.open_issues);
+    require_case("relaunch with stale slot 0 in its first two cycles", reached[0]);
+    require_case("relaunch with stale slots 0 and 1 in its first cycle", reached[1]);
+    require_case("stale slot in the cycle of an issue of its warp", hits[0]);
+    require_case("stale slot in the cycle of the EXIT of its warp", hits[1]);
+  endtask
+
+  // ==========================================================================
   // Main
   // ==========================================================================
 
@@ -2068,6 +2415,7 @@ module tb_top;
       "barrier_scalar": test_barrier_scalar();
       "lane_write":     test_lane_write();
       "reset_traffic":  test_reset_traffic();
+      "relaunch_stale": test_relaunch_stale();
       default:  env.model.fail($sformatf("unknown test %s", test_name));
     endcase
 

@@ -626,6 +626,8 @@ package ttc_tb_pkg;
     longint      grant_cycle;
     longint      hold_until;
     int unsigned presented;
+    bit          gate;
+    int          stop_seq;
   endclass
 
   class ttc_fetch;
@@ -649,6 +651,13 @@ package ttc_tb_pkg;
     bit            inject_launch;
     longint        cycle;
 
+    // Slots that a directed test places in the next cycle, in place of the
+    // fetch side's own choice
+    bit            plan_valid[2];
+    bit            plan_stale[2];
+    int unsigned   plan_warp[2];
+    ttc_decode_t   plan_slot[2];
+
     function new(ttc_rand rng, ttc_knobs knobs, ttc_ref_model model);
       this.rng   = rng;
       this.knobs = knobs;
@@ -669,7 +678,11 @@ package ttc_tb_pkg;
         fw[w].grant_cycle = -1;
         fw[w].hold_until  = 0;
         fw[w].presented   = 0;
+        fw[w].gate        = 0;
+        fw[w].stop_seq    = -1;
       end
+      plan_valid    = '{0, 0};
+      plan_stale    = '{0, 0};
       hold_valid    = '{0, 0};
       hold_borrowed = '{0, 0};
       slot_borrowed = '{0, 0};
@@ -768,6 +781,10 @@ package ttc_tb_pkg;
         end
         return;
       end
+      if (plan_valid[0] || plan_valid[1]) begin
+        follow_plan(v);
+        return;
+      end
       if (pause) return;
       candidates = {};
       for (int w = 0; w < NumWarps; w++) begin
@@ -797,7 +814,9 @@ package ttc_tb_pkg;
         candidates = {};
         for (int w = 0; w < NumWarps; w++) begin
           if (fw[w].running && fw[w].queue.size() != 0 && !fw[w].queue[0].junk && fw[w].credits == 0 &&
-              cycle >= fw[w].grant_cycle && !stopped(w) && buffer_moves(w)) candidates.push_back(w);
+              cycle >= fw[w].grant_cycle && !stopped(w) && buffer_moves(w) && model.settled(w)) begin
+            candidates.push_back(w);
+          end
         end
         if (candidates.size() != 0) begin
           w0 = candidates[rng.below(candidates.size())];
@@ -828,12 +847,17 @@ package ttc_tb_pkg;
             inject_decode  = 0;
           end
         end else if (inject_stale) begin
+          // a stale slot of a running warp takes a credit, which the block
+          // returns while the warp is active or waiting
           candidates = {};
           for (int w = 0; w < NumWarps; w++) begin
-            if (fw[w].ever && model.warp[w].state != WARP_NEVER) candidates.push_back(w);
+            if (fw[w].ever && model.warp[w].state != WARP_NEVER && (!fw[w].running || fw[w].credits > 0)) begin
+              candidates.push_back(w);
+            end
           end
           if (candidates.size() != 0) begin
             w0 = candidates[rng.below(candidates.size())];
+            if (fw[w0].running) fw[w0].credits--;
             v.dec_valid[i] = 1;
             v.dec_slot[i]  = junk_slot(w0, fw[w0].gen - 1 - rng.below(3));
             inject_stale   = 0;
@@ -853,8 +877,34 @@ package ttc_tb_pkg;
     endfunction
 
     function bit stopped(int unsigned w);
-      return stop_seq >= 0 && fw[w].queue.size() != 0 && !fw[w].queue[0].junk &&
-             fw[w].queue[0].seq >= stop_seq;
+      if (fw[w].gate) return 1;
+      if (fw[w].queue.size() == 0 || fw[w].queue[0].junk) return 0;
+      return (stop_seq >= 0 && fw[w].queue[0].seq >= stop_seq) ||
+             (fw[w].stop_seq >= 0 && fw[w].queue[0].seq >= fw[w].stop_seq);
+    endfunction
+
+    // Each planned slot takes a credit of its warp, as any other slot does.
+    // A planned program slot is the next one of its warp.
+    function void follow_plan(ref tb_in_t v);
+      for (int i = 0; i < 2; i++) begin
+        if (!plan_valid[i]) continue;
+        if (plan_stale[i]) begin
+          if (fw[plan_warp[i]].running) fw[plan_warp[i]].credits--;
+          v.dec_valid[i] = 1;
+          v.dec_slot[i]  = plan_slot[i];
+        end else begin
+          present(i, plan_warp[i], v);
+        end
+      end
+      plan_valid = '{0, 0};
+      plan_stale = '{0, 0};
+    endfunction
+
+    function void plan(int unsigned index, int unsigned w, bit stale, ttc_decode_t slot = '0);
+      plan_valid[index] = 1;
+      plan_stale[index] = stale;
+      plan_warp[index]  = w;
+      plan_slot[index]  = slot;
     endfunction
 
     // Every running warp waits at the stop point with nothing left to issue
@@ -898,7 +948,7 @@ package ttc_tb_pkg;
         hold_valid[i] = 0;
         if (!v.dec_valid[i]) continue;
         model.slot(i, v.dec_slot[i], o.dec_ready[i], !slot_borrowed[i]);
-        if (slot_borrowed[i]) begin
+        if (slot_borrowed[i] && model.settled(slot_ins[i].warp)) begin
           int unsigned w;
           int          used;
           bit          room;
@@ -1380,8 +1430,8 @@ package ttc_tb_pkg;
         return;
       end
 
-      // warp end, issue seen through credits, then slots, which see the
-      // state before a launch
+      // warp end, issue and owed credits seen through the credit pulses,
+      // then slots, which see the state before a launch
       for (int w = 0; w < NumWarps; w++) begin
         if (o.warp_done[w]) begin
           model.done(w);
@@ -1389,10 +1439,8 @@ package ttc_tb_pkg;
         end
       end
       for (int w = 0; w < NumWarps; w++) begin
-        if (o.dec_credit[w]) begin
-          model.issue(w, cycle - 1);
-          last_progress = cycle;
-        end
+        model.credit(w, o.dec_credit[w]);
+        if (o.dec_credit[w]) last_progress = cycle;
       end
       fetch.sample(o, v);
       if (v.launch_valid) begin
