@@ -172,10 +172,49 @@ module ttc_ibuf
   // Credits, space and status
   // ==========================================================================
 
-  logic [NumWarps-1:0] credit_q;
-  logic [NumWarps-1:0] space_q;
-  logic [NumWarps-1:0] space_d;
-  logic                err_decode_q;
+  localparam int unsigned OwedWidth = $clog2(Depth + 1);
+
+  typedef logic [OwedWidth-1:0] owed_t;
+  typedef logic [OwedWidth:0] owed_sum_t;
+
+  logic      [NumWarps-1:0] credit_q;
+  logic      [NumWarps-1:0] credit_d;
+  owed_t     [NumWarps-1:0] owed_q;
+  owed_t     [NumWarps-1:0] owed_d;
+  owed_sum_t [NumWarps-1:0] owed_sum;
+  logic      [NumWarps-1:0] space_q;
+  logic      [NumWarps-1:0] space_d;
+  logic                     err_decode_q;
+
+  // A slot of an older launch that arrives after a relaunch was paid for with
+  // a credit of the new launch, so its credit is owed back. Owed credits go
+  // out one per cycle in cycles without a pop, and an EXIT cancels them
+  // because the fetch side starts again at the next launch.
+  always_comb begin
+    for (int unsigned w = 0; w < NumWarps; w++) begin
+      owed_sum[w] = owed_sum_t'(owed_q[w]);
+      for (int unsigned k = 0; k < NumSlots; k++) begin
+        if (slot_valid_i[k] && slot_i[k].warp == warp_t'(w)
+            && warp_accept_i[w] && slot_i[k].gen != warp_gen_i[w]) begin
+          owed_sum[w] = owed_sum[w] + owed_sum_t'(1);
+        end
+      end
+
+      if (flush_i[w]) begin
+        credit_d[w] = pop_i[w];
+        owed_d[w]   = '0;
+      end else if (pop_i[w]) begin
+        credit_d[w] = 1'b1;
+        owed_d[w]   = owed_t'(owed_sum[w]);
+      end else if (owed_sum[w] != '0) begin
+        credit_d[w] = 1'b1;
+        owed_d[w]   = owed_t'(owed_sum[w] - owed_sum_t'(1));
+      end else begin
+        credit_d[w] = 1'b0;
+        owed_d[w]   = '0;
+      end
+    end
+  end
 
   always_comb begin
     for (int unsigned w = 0; w < NumWarps; w++) begin
@@ -186,10 +225,12 @@ module ttc_ibuf
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       credit_q     <= '0;
+      owed_q       <= '0;
       space_q      <= '0;
       err_decode_q <= 1'b0;
     end else begin
-      credit_q     <= pop_i;
+      credit_q     <= credit_d;
+      owed_q       <= owed_d;
       space_q      <= space_d;
       err_decode_q <= |(slot_valid_i & ~slot_known);
     end
@@ -225,7 +266,12 @@ module ttc_ibuf
       ((valid_q[w] + 1'b1) & valid_q[w]) == '0);
 
     a_credit_after_pop :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) credit_o[w] |-> $past(pop_i[w]));
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      credit_o[w] |-> $past(pop_i[w] || (!flush_i[w] && owed_sum[w] != '0)));
+
+    // A fetch side that keeps to its credits is never owed more than Depth
+    a_owed_bound :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) owed_sum[w] <= owed_sum_t'(Depth));
   end
 
   a_take_ready :

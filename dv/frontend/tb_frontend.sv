@@ -290,6 +290,12 @@ module tb_frontend;
   int          st_done;
   int          st_arrive_busy;
   int          st_max_reads;
+  int          st_stale_drop;
+  int          st_stale_credit;
+
+  // Per-cycle trace of one warp's pops and credit pulses, for directed checks
+  string       trace_pop;
+  string       trace_credit;
 
   // ==========================================================================
   // Helpers
@@ -467,6 +473,8 @@ module tb_frontend;
     st_done          = 0;
     st_arrive_busy   = 0;
     st_max_reads     = 0;
+    st_stale_drop    = 0;
+    st_stale_credit  = 0;
     st_arrive_cycles = 0;
   endfunction
 
@@ -795,8 +803,9 @@ module tb_frontend;
       if (cur_scripted) begin
         slot_valid[k] = drv_slot_valid[k];
         slot[k] = drv_slot[k];
-        cur_charge[k] = drv_slot_valid[k] && honour_credits && fetch_live[drv_slot[k].warp]
-                     && drv_slot[k].gen == fetch_gen[drv_slot[k].warp];
+        // Section 4.2: every slot presented for a running warp takes a
+        // credit, a stale one included
+        cur_charge[k] = drv_slot_valid[k] && honour_credits && fetch_live[drv_slot[k].warp];
       end else if (held_valid[k]) begin
         slot_valid[k]    = 1'b1;
         slot[k]          = held_slot[k];
@@ -843,13 +852,21 @@ module tb_frontend;
       for (int k = 0; k < 2; k++) begin
         if (slot_valid[k]) continue;
         for (int w = 0; w < NumWarps; w++) begin
+          int charged;
           if (slot_valid[k]) break;
+          // A stale slot of a running warp is paid for like any other
+          charged = 0;
+          for (int j = 0; j < 2; j++) begin
+            if (slot_valid[j] && cur_charge[j] && int'(slot[j].warp) == w) charged++;
+          end
           if (!fetch_ever[w] && chance(2)) begin
             slot_valid[k] = 1'b1;
             slot[k]       = stamp(random_instr(NumRegs), w, gen_t'(rnd(4)));
-          end else if (fetch_live[w] && fetch_old_valid[w] && chance(2)) begin
+          end else if (fetch_live[w] && fetch_old_valid[w]
+                       && (!honour_credits || credits[w] > charged) && chance(10)) begin
             slot_valid[k] = 1'b1;
             slot[k]       = stamp(random_instr(NumRegs), w, fetch_old_gen[w]);
+            cur_charge[k] = honour_credits;
           end else if (fetch_ever[w] && !fetch_live[w] && chance(2)) begin
             slot_valid[k] = 1'b1;
             slot[k]       = stamp(random_instr(NumRegs), w, fetch_gen[w]);
@@ -1008,6 +1025,12 @@ module tb_frontend;
     if (warp_clear_valid && int'(warp_clear) != model.o_clear_warp) fail("warp_clear wrong");
     check_issue("vec_issue", vec_issue_valid, vec_issue, SlotVec);
     check_issue("sca_issue", sca_issue_valid, sca_issue, SlotSca);
+
+    // Stale slots whose credit returns, and owed credits paid
+    for (int w = 0; w < NumWarps; w++) begin
+      if (!model.o_flush[w]) st_stale_drop += model.o_stale[w];
+      if (!model.o_pop[w] && model.n_credit[w]) st_stale_credit++;
+    end
   endtask
 
   // ==========================================================================
@@ -1261,10 +1284,10 @@ module tb_frontend;
     check_tags();
     if ($test$plusargs("verbose")) begin
       $display(
-          "%s: cycles %0d vec %0d sca %0d ovf %0d zero %0d ctrl %0d stall_vcu %0d stall_scu %0d errs %0d/%0d/%0d/%0d done %0d reads %0d",
+          "%s: cycles %0d vec %0d sca %0d ovf %0d zero %0d ctrl %0d stall_vcu %0d stall_scu %0d errs %0d/%0d/%0d/%0d done %0d reads %0d stale %0d/%0d",
           case_name, now, st_issue_vec, st_issue_sca, st_issue_ovf, st_issue_zero, st_issue_ctrl,
           st_stall_vcu, st_stall_scu, st_err_decode, st_err_launch, st_err_release, st_err_opcode,
-          st_done, st_max_reads);
+          st_done, st_max_reads, st_stale_drop, st_stale_credit);
     end
     if (errors == case_errors) cases_passed++;
     else cases_failed++;
@@ -1475,6 +1498,225 @@ module tb_frontend;
     expect_that(st_err_decode == 0, "silent drops raised a decode error");
     expect_that(st_done == ((NumWarps > 1) ? 3 : 2), "warp_done count wrong");
     auto_fetch = 0;
+    end_case();
+  endtask
+
+  // One cycle, with warp w's pop (x for an EXIT) and credit pulse traced
+  task automatic tick(int w);
+    step();
+    trace_pop    = {trace_pop, (head_flush[w] === 1'b1) ? "x"
+                                 : (head_pop[w] === 1'b1) ? "1" : "0"};
+    trace_credit = {trace_credit, (credit[w] === 1'b1) ? "1" : "0"};
+  endtask
+
+  task automatic ticks(int w, int count);
+    for (int i = 0; i < count; i++) tick(w);
+  endtask
+
+  task automatic trace_begin();
+    trace_pop    = "";
+    trace_credit = "";
+  endtask
+
+  task automatic trace_expect(string what, string pops, string credits);
+    expect_that(trace_pop == pops, $sformatf(
+                "%s: pops %s, expected %s", what, trace_pop, pops));
+    expect_that(trace_credit == credits, $sformatf(
+                "%s: credit pulses %s, expected %s", what, trace_credit, credits));
+  endtask
+
+  // Sections 4.2 and 4.3: after a relaunch, a slot of an earlier program is
+  // dropped and returns the credit the fetch side paid for it. Two in one
+  // cycle, in consecutive cycles, beside an accepted slot, in a cycle in which
+  // the warp issues (the issue's credit goes first), while the warp waits at
+  // a barrier, and in the cycle of an EXIT (no credit). The warp then runs its
+  // new program on the credits it got back.
+  task automatic case_stale_credit();
+    int          w;
+    gen_t        old_gen;
+    gen_t        older_gen;
+    ttc_decode_t d;
+    int unsigned stale_tags[$];
+    int unsigned new_tags[$];
+    begin_case("stale_slot_credit");
+    mode               = '0;
+    w                  = NumWarps - 1;
+    auto_barrier       = 0;
+    early_release_rate = 0;
+
+    // Two earlier programs, each ended by its EXIT
+    for (int i = 0; i < 2; i++) begin
+      launch(w);
+      push_prog(w, instr(OP_IADD, 1, 2, 3, 0));
+      push_prog(w, instr(OP_EXIT, 0, 0, 0, 0));
+      auto_fetch = 1;
+      run_until_done(500);
+      auto_fetch = 0;
+    end
+    older_gen = fetch_gen[w] - 1'b1;
+    old_gen   = fetch_gen[w];
+    launch(w);
+    expect_that(credits[w] == Cfg.IbufDepth, "relaunch did not give the fetch side its credits");
+
+    // Two stale slots in the first cycle after the relaunch, no issue
+    trace_begin();
+    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    d = stamp(instr(OP_IADD, 5, 6, 7, 0), w, older_gen);
+    stale_tags.push_back(d.imm);
+    present(1, d);
+    ticks(w, 4);
+    trace_expect("two stale slots in one cycle", "0000", "0110");
+    expect_that(credits[w] == Cfg.IbufDepth, "credits of two stale slots not all back");
+
+    // Two stale slots in one cycle and one more in the next, paid with the
+    // first credit that came back
+    trace_begin();
+    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    d = stamp(instr(OP_IADD, 5, 6, 7, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(1, d);
+    tick(w);
+    d = stamp(instr(OP_IADD, 6, 7, 8, 0), w, older_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    ticks(w, 4);
+    trace_expect("stale slots in consecutive cycles", "00000", "01110");
+    expect_that(credits[w] == Cfg.IbufDepth, "credits of consecutive stale slots not all back");
+
+    // A stale slot beside an accepted slot of the new program, in both orders
+    trace_begin();
+    d = stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]);
+    new_tags.push_back(d.imm);
+    present(0, d);
+    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(1, d);
+    ticks(w, 4);
+    trace_expect("stale slot 1 behind an accepted slot 0", "0100", "0110");
+    trace_begin();
+    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    d = stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]);
+    new_tags.push_back(d.imm);
+    present(1, d);
+    ticks(w, 4);
+    trace_expect("stale slot 0 ahead of an accepted slot 1", "0100", "0110");
+    expect_that(credits[w] == Cfg.IbufDepth, "credits beside accepted slots not all back");
+
+    // A stale slot in the cycle the warp issues: the issue's credit first,
+    // the stale slot's in the next cycle
+    trace_begin();
+    d = stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]);
+    new_tags.push_back(d.imm);
+    present(0, d);
+    tick(w);
+    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    ticks(w, 4);
+    trace_expect("stale slot in an issue cycle", "01000", "00110");
+    expect_that(credits[w] == Cfg.IbufDepth, "credit of a stale slot beside an issue not back");
+
+    // Stale slots in consecutive cycles, the first with an issue: the owed
+    // credit of the first waits for the issue's, then both go out in turn
+    trace_begin();
+    d = stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]);
+    new_tags.push_back(d.imm);
+    present(0, d);
+    tick(w);
+    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    tick(w);
+    d = stamp(instr(OP_IADD, 5, 6, 7, 0), w, older_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    ticks(w, 4);
+    trace_expect("stale slots after an issue cycle", "010000", "001110");
+    expect_that(credits[w] == Cfg.IbufDepth, "credits of stale slots after an issue not back");
+
+    // A stale slot while the warp waits at a barrier
+    trace_begin();
+    d = stamp(instr(OP_BAR, 0, 0, 0, 0), w, fetch_gen[w]);
+    new_tags.push_back(d.imm);
+    present(0, d);
+    ticks(w, 2);
+    expect_that(model.state[w] == StWaiting, "BAR did not stop the warp");
+    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    ticks(w, 3);
+    trace_expect("stale slot of a waiting warp", "01000", "00110");
+    expect_that(model.state[w] == StWaiting, "warp left the barrier unreleased");
+    drv_release[w] = 1;
+    step();
+    expect_that(model.state[w] == StActive, "barrier release not taken");
+    expect_that(credits[w] == Cfg.IbufDepth, "credit of a stale slot at a barrier not back");
+
+    // The new program runs on the credits that came back
+    push_prog(w, instr(OP_IADD, 1, 2, 3, 0));
+    push_prog(w, instr(OP_IADD, 2, 1, 1, 0));
+    push_prog(w, instr(OP_IADD, 3, 2, 1, 0));
+    push_prog(w, instr(OP_EXIT, 0, 0, 0, 0));
+    foreach (prog[w][i]) new_tags.push_back(prog[w][i].imm);
+    auto_fetch = 1;
+    run_until_done(500);
+    auto_fetch = 0;
+    foreach (new_tags[i]) begin
+      expect_that(tag_state.exists(new_tags[i]) && tag_state[new_tags[i]] == TagPopped,
+                  $sformatf("tag %0d of the new program did not issue", new_tags[i]));
+    end
+    foreach (stale_tags[i]) begin
+      expect_that(!tag_state.exists(stale_tags[i]), $sformatf(
+                  "stale tag %0d taken", stale_tags[i]));
+    end
+    expect_that(st_issue_vec == 5, "issues of the new programs wrong");
+
+    // A stale slot in the cycle of an EXIT of the warp returns no credit
+    old_gen = fetch_gen[w];
+    launch(w);
+    trace_begin();
+    d = stamp(instr(OP_EXIT, 0, 0, 0, 0), w, fetch_gen[w]);
+    present(0, d);
+    tick(w);
+    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    tick(w);
+    // and one while the warp drains, which returns none either
+    expect_that(model.state[w] == StDraining, "EXIT did not drain the warp");
+    d = stamp(instr(OP_IADD, 5, 6, 7, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    ticks(w, 4);
+    trace_expect("stale slots in an EXIT cycle and after", "0x0000", "001000");
+    run_until_done(500);
+
+    // The warp runs again after it
+    old_gen = fetch_gen[w];
+    launch(w);
+    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
+    stale_tags.push_back(d.imm);
+    present(0, d);
+    step();
+    push_prog(w, instr(OP_IADD, 1, 2, 3, 0));
+    push_prog(w, instr(OP_EXIT, 0, 0, 0, 0));
+    auto_fetch = 1;
+    run_until_done(500);
+    auto_fetch = 0;
+    foreach (stale_tags[i]) begin
+      expect_that(!tag_state.exists(stale_tags[i]), $sformatf(
+                  "stale tag %0d taken", stale_tags[i]));
+    end
+    expect_that(st_issue_vec == 6, "issue of the program after the EXIT missing");
+    expect_that(st_err_decode == 0, "stale slots raised a decode error");
+    auto_barrier       = 1;
+    early_release_rate = 2;
     end_case();
   endtask
 
@@ -1880,6 +2122,7 @@ module tb_frontend;
     case_barrier_timing();
     case_zero_mask();
     case_exit_flush();
+    case_stale_credit();
     case_back_to_back();
     case_many_readers();
     case_barrier_scalar();

@@ -119,6 +119,7 @@ package tb_frontend_ref_pkg;
     int                         pend_reads      [  NumWarps] [NumRegs];
     bit                         uniform         [  NumWarps] [NumRegs];
     int                         order           [         $];
+    int                         owed            [  NumWarps];
     int                         greedy          [         2];
 
     // Inputs of the cycle
@@ -165,6 +166,7 @@ package tb_frontend_ref_pkg;
     bit                         o_scalar        [  NumWarps];
     bit                         o_pop           [  NumWarps];
     bit                         o_flush         [  NumWarps];
+    int                         o_stale         [  NumWarps];
 
     // Registered outputs of the next cycle
     ttc_sched_ev_t              n_ev;
@@ -196,6 +198,8 @@ package tb_frontend_ref_pkg;
         n_done[w]        = 0;
         n_credit[w]      = 0;
         n_space[w]       = 0;
+        owed[w]          = 0;
+        o_stale[w]       = 0;
         i_bar_release[w] = 0;
         i_mem_pending[w] = 0;
         i_busy[w]        = 0;
@@ -260,6 +264,17 @@ package tb_frontend_ref_pkg;
           o_slot_take[k]  = i_slot_valid[k] && count < Depth;
         end
         if (i_slot_valid[k] && !known) n_err_decode = 1;
+      end
+
+      // Slots of an earlier program dropped from an active or waiting warp,
+      // each of which the fetch side paid for with a credit (Section 4.2)
+      for (int w = 0; w < NumWarps; w++) o_stale[w] = 0;
+      for (int k = 0; k < 2; k++) begin
+        int w;
+        w = int'(i_slot[k].warp);
+        if (i_slot_valid[k] && launched[w] && accepts(w) && i_slot[k].gen != gen[w]) begin
+          o_stale[w]++;
+        end
       end
 
       // Heads and scoreboard view
@@ -427,7 +442,16 @@ package tb_frontend_ref_pkg;
         n_arrive[w] = state[w] == StWaiting && !i_mem_pending[w] && !i_bar_release[w];
         n_done[w]   = state[w] == StDraining && fifo[w].size() == 0 && !i_busy[w]
                    && !o_warp_pending[w];
-        n_credit[w] = o_pop[w];
+        // The credit of an issue goes out first. The credits of stale slots
+        // are owed and paid one per cycle in a cycle without an issue of the
+        // warp; an EXIT forfeits them, those of its own cycle included.
+        if (o_flush[w]) begin
+          n_credit[w] = 1;
+        end else if (o_pop[w]) begin
+          n_credit[w] = 1;
+        end else begin
+          n_credit[w] = owed[w] + o_stale[w] > 0;
+        end
       end
     endfunction
 
@@ -448,6 +472,16 @@ package tb_frontend_ref_pkg;
       for (int w = 0; w < NumWarps; w++) begin
         if (o_flush[w]) fifo[w].delete();
         n_space[w] = accepts(w) && !o_flush[w] && fifo[w].size() < Depth;
+      end
+
+      // Credits owed for stale slots
+      for (int w = 0; w < NumWarps; w++) begin
+        if (o_flush[w]) begin
+          owed[w] = 0;
+        end else begin
+          owed[w] = owed[w] + o_stale[w];
+          if (!o_pop[w] && n_credit[w]) owed[w]--;
+        end
       end
 
       // Scoreboard
