@@ -106,7 +106,12 @@ held at a barrier cannot block the decode port.
 EXIT removes the warp's younger buffer entries, including a slot taken in the
 same cycle. Slots of an ended program are recognized by their launch generation
 and dropped without an error, so a fetch side that decodes past EXIT never
-raises an error or feeds a relaunched warp with old instructions.
+raises an error or feeds a relaunched warp with old instructions. A stale slot
+dropped from an active or waiting warp still returns its credit: the buffer
+counts such credits per warp as owed and pays one in the cycle after each cycle
+in which the warp issues nothing, so an issue's credit goes first. An EXIT of
+the warp cancels the credits still owed, those of slots dropped in its own
+cycle included.
 
 4. Issue
 ========
