@@ -164,11 +164,13 @@ export VERILOG_DEFINES  =
 export CORE_UTILIZATION = 50
 endif
 
+# The intake's 2,348 port bits take about two hold buffers each, which at
+# 50 % utilization filled the rows before the hold repair was done
 ifeq ($(PNR_RUN),simt_intake)
 export DESIGN_NAME      = ttc_simt_intake
 export VERILOG_FILES    = $(addprefix $(PROJECT_DIR)/,$(SIMT_FILES))
 export VERILOG_DEFINES  =
-export CORE_UTILIZATION = 50
+export CORE_UTILIZATION = 30
 endif
 
 ifeq ($(PNR_RUN),simt_csr)
