@@ -1361,7 +1361,10 @@ module tb_simt;
     // A high half cannot be made non-zero by 2^32 simulated events, so it is
     // set through the hierarchy. The model does not see it, so the expected
     // value is the high half at the last low-half read, and the clear below
-    // brings the model back in step.
+    // brings the model back in step. A netlist has no such hierarchy.
+`ifdef TTC_GATE_NETLIST
+    fail("the counter latch check needs the RTL hierarchy");
+`else
     step(1);
     dut.u_csr.u_counters.g_counter[CntGroups].g_high.high_q = 32'h0000_0003;
     reg_read(RegCntBase + 8 * CntGroups, data, want, error);
@@ -1379,6 +1382,7 @@ module tb_simt;
     end else begin
       cases++;
     end
+`endif
 
     reg_write(RegCntCtrl, 32'h3, '1, 0);
     check_reg(RegCntCtrl, "CNT_CTRL after clear");
