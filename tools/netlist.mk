@@ -206,7 +206,7 @@ GATE_CELLS    = $(addprefix $(FLOW_HOME)/platforms/asap7/verilog/stdcell/, \
                   asap7sc7p5t_OA_RVT_TT_201020.v asap7sc7p5t_SEQ_RVT_TT_220101.v \
                   asap7sc7p5t_SIMPLE_RVT_TT_201020.v empty.v)
 
-run_gate_sim = $(SIMULATOR) sim $(GATE_DEFINES) -f $(1) $(GATE_NETLIST) $(GATE_CELLS) -nospecify \
+run_gate_sim = $(SIMULATOR) sim +define+TTC_GATE_NETLIST $(GATE_DEFINES) -f $(1) $(GATE_NETLIST) $(GATE_CELLS) -nospecify \
                --top $(2) --seed $(3) $(4)
 
 .PHONY: gate-routed
