@@ -179,7 +179,7 @@ LR-05  A store writes sectors s0 and s1 and B(s1)         Minor     The count ri
 LR-06  The per-byte highest-lane store merge inside the   Minor     The loop registers the served mask. The     make synth-lsu (merge stage into the AXI
        coalescer's one-cycle loop adds about 12 levels              merge is done in the next stage, beside     queue +119.8 ps before repair),
        to its 12, about 2.6 to 3 ns                                 the hazard check                            make pnr-lsu_coalesce
-LR-07  Slot 2 is complete while slots 0 and 1 hold a     Serious   Complete slots are offered in round-robin   test-lsu-slot-fairness (both sizes, every
+LR-07  Slot 2 is complete while slots 0 and 1 hold a    Serious   Complete slots are offered in round-robin   test-lsu-slot-fairness (both sizes, every
        stream of fully coalesced global loads, the                  order from the slot after the last offer.   load written back within the completion
        memory answers in 10 cycles and the writeback                The offer stays registered and still while  bound), test-lsu-slot-fairness-fault (the
        port is ready one cycle in 30. The lowest-                   it waits, so a complete slot waits for at   lowest-first rule on a copy fails it),
@@ -223,4 +223,31 @@ RR-03  Slot 3's 8-beat leaf: triangle 0 hits and beat 5   Minor     The order of
        memory error. With the beats 30 cycles apart the             error beat in the burst ends the ray, and   hitting triangle), test-rt-errors
        hit responds first and the error beat then gives             anything of an ended ray is dropped and
        a second response                                            counted, never a second response
+=====  =================================================  ========  ==========================================  ==========================================
+
+6. Findings on the Finished Design
+==================================
+
+The findings below were found on the finished RTL and its layout constraints,
+by working cases through the specification and the constraint file. Each
+changed the design or the constraints of every block named. The findings are
+listed in the following table.
+
+=====  =================================================  ========  ==========================================  ==========================================
+ID     Failing case                                       Severity  Fix                                         Test or run
+=====  =================================================  ========  ==========================================  ==========================================
+DR-19  Warp 4 runs to its EXIT and is launched again      Serious   A slot dropped because its gen is stale     test-top-relaunch-stale and
+       with gen 1. The fetch side presents two slots of             while its warp is active or waiting         test-small-relaunch-stale (fail on the
+       the first program with the new credits. Both are             returns its credit, one per cycle in        old design, warp never ends),
+       dropped and no credit returns, so the fetch side             cycles without an issue of the warp. An     test-frontend-full and -small
+       holds none and warp 4 never ends                             EXIT cancels the credits still owed
+DR-20  Every output has a minimum delay of 50 ps, so no   Serious   Outputs get a minimum of -30 ps, so every   make pnr, pnr-simt, pnr-lsu and pnr-rt
+       output hold check can fail, while every input                output must hold until 50 ps after the      (no negative hold slack at WC and BC in
+       assumes that its driver holds until 50 ps after              edge. The hold repair may add as many       any run)
+       the edge. Hold between units at full size is                 cells as the ports need
+       checked by no run
+DR-21  The false path from ``rst_ni`` holds in every      Serious   The exception reaches only the reset        make pnr, pnr-simt, pnr-lsu and pnr-rt
+       unit run, where ``rst_ni`` is the synchronized               synchronizer's flops, and a unit run        (recovery and removal on ``rst_ni`` in
+       reset of every flop, so recovery and removal of              times ``rst_ni`` like any other input       every unit run)
+       the reset tree are checked by no run
 =====  =================================================  ========  ==========================================  ==========================================
