@@ -179,7 +179,7 @@ LR-05  A store writes sectors s0 and s1 and B(s1)         Minor     The count ri
 LR-06  The per-byte highest-lane store merge inside the   Minor     The loop registers the served mask. The     make synth-lsu (merge stage into the AXI
        coalescer's one-cycle loop adds about 12 levels              merge is done in the next stage, beside     queue +119.8 ps before repair),
        to its 12, about 2.6 to 3 ns                                 the hazard check                            make pnr-lsu_coalesce
-LR-07  Slot 2 is complete while slots 0 and 1 hold a    Serious   Complete slots are offered in round-robin   test-lsu-slot-fairness (both sizes, every
+LR-07  Slot 2 is complete while slots 0 and 1 hold a      Serious   Complete slots are offered in round-robin   test-lsu-slot-fairness (both sizes, every
        stream of fully coalesced global loads, the                  order from the slot after the last offer.   load written back within the completion
        memory answers in 10 cycles and the writeback                The offer stays registered and still while  bound), test-lsu-slot-fairness-fault (the
        port is ready one cycle in 30. The lowest-                   it waits, so a complete slot waits for at   lowest-first rule on a copy fails it),
