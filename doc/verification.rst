@@ -949,65 +949,65 @@ The tests are listed in the following table by make target. Every top-level
 target runs at the full size and, as ``test-lsu-small-*``, at the small size,
 except where the table says otherwise.
 
-==========================  ====================================================================
-Target                      Stimulus
-==========================  ====================================================================
-test-lsu-random-seedN       Six phases of mixed traffic with random memory latency, response
-                            order and back-pressure on AR, AW, W and the writeback port, with
-                            one read-error and one write-error sector. Seeds 1 to 3
-test-lsu-latency            Each latency of datasheet Section 9 in an otherwise idle unit, with
-                            a memory that answers in 24 cycles
-test-lsu-stream             Rates over windows of 1,000 cycles for shared loads and stores and
-                            for coalesced global loads and stores. Full size only
-test-lsu-efficiency         Counters per access pattern, from a clear at idle to the next idle
-                            point
-test-lsu-conflicts          Every conflict degree and a broadcast, for loads, word stores and
-                            byte stores, each alone between two counter reads, then random
-                            degrees back to back
-test-lsu-subword            Byte and halfword stores merging into one word, within one store
-                            and over several, and lanes writing one byte, in both spaces
-test-lsu-global-patterns    Coalesced, strided and scattered loads and stores of each size
-test-lsu-sector-order       Store then load, load then store and store then store on one
-                            sector, from one warp and from two, with a reordering memory
-test-lsu-reverse-b          A store's sectors answered newest first, with a fence behind it
-test-lsu-full-table         More sector requests than entries while the memory holds its
-                            answers
-test-lsu-no-slot            More global loads than gather slots while the memory holds its
-                            answers, then while the writeback port is held
-test-lsu-fence-traffic      Fences behind stores in the queue and in flight, a second fence of
-                            one warp, a fence of another warp, and a fenced warp that keeps
-                            sending loads on both spaces
-test-lsu-empty-mask         Empty masks and masks whose lanes all fail, on both spaces, each
-                            followed by a fence, more of them than gather slots
-test-lsu-errors             Every error kind under traffic, stray responses while no global
-                            request is in the unit, the status bits, their clear and the
-                            interrupt
-test-lsu-wb-backpressure    All three writeback sources waiting on a held port and their turns
-                            after the release, then ten one-sector global loads completing
-                            while shared loads arrive
-test-lsu-reset-traffic      Resets in traffic with stores in every stage, a request in the
-                            first cycle after each, then rewrites of part of the pool and reads
-                            of all of it
-test-lsu-first-cycle        A request, an APB read and stray R and B in the first cycle after
-                            each of four resets
-test-lsu-slot-fairness      A complete gather slot beside lower slots that a stream of fully
-                            coalesced loads keeps refilling, with a memory that answers in 10
-                            cycles and a writeback port ready one cycle in 30, first with three
-                            loads in the slots and then with four. Every load must be written
-                            back within the global-load bound of datasheet Section 9.1, which
-                            the test computes from that section, and the cover module's count
-                            of slots passed over twice by lower slots must be non-zero
+==============================  ====================================================================
+Target                          Stimulus
+==============================  ====================================================================
+test-lsu-random-seedN           Six phases of mixed traffic with random memory latency, response
+                                order and back-pressure on AR, AW, W and the writeback port, with
+                                one read-error and one write-error sector. Seeds 1 to 3
+test-lsu-latency                Each latency of datasheet Section 9 in an otherwise idle unit, with
+                                a memory that answers in 24 cycles
+test-lsu-stream                 Rates over windows of 1,000 cycles for shared loads and stores and
+                                for coalesced global loads and stores. Full size only
+test-lsu-efficiency             Counters per access pattern, from a clear at idle to the next idle
+                                point
+test-lsu-conflicts              Every conflict degree and a broadcast, for loads, word stores and
+                                byte stores, each alone between two counter reads, then random
+                                degrees back to back
+test-lsu-subword                Byte and halfword stores merging into one word, within one store
+                                and over several, and lanes writing one byte, in both spaces
+test-lsu-global-patterns        Coalesced, strided and scattered loads and stores of each size
+test-lsu-sector-order           Store then load, load then store and store then store on one
+                                sector, from one warp and from two, with a reordering memory
+test-lsu-reverse-b              A store's sectors answered newest first, with a fence behind it
+test-lsu-full-table             More sector requests than entries while the memory holds its
+                                answers
+test-lsu-no-slot                More global loads than gather slots while the memory holds its
+                                answers, then while the writeback port is held
+test-lsu-fence-traffic          Fences behind stores in the queue and in flight, a second fence of
+                                one warp, a fence of another warp, and a fenced warp that keeps
+                                sending loads on both spaces
+test-lsu-empty-mask             Empty masks and masks whose lanes all fail, on both spaces, each
+                                followed by a fence, more of them than gather slots
+test-lsu-errors                 Every error kind under traffic, stray responses while no global
+                                request is in the unit, the status bits, their clear and the
+                                interrupt
+test-lsu-wb-backpressure        All three writeback sources waiting on a held port and their turns
+                                after the release, then ten one-sector global loads completing
+                                while shared loads arrive
+test-lsu-reset-traffic          Resets in traffic with stores in every stage, a request in the
+                                first cycle after each, then rewrites of part of the pool and reads
+                                of all of it
+test-lsu-first-cycle            A request, an APB read and stray R and B in the first cycle after
+                                each of four resets
+test-lsu-slot-fairness          A complete gather slot beside lower slots that a stream of fully
+                                coalesced loads keeps refilling, with a memory that answers in 10
+                                cycles and a writeback port ready one cycle in 30, first with three
+                                loads in the slots and then with four. Every load must be written
+                                back within the global-load bound of datasheet Section 9.1, which
+                                the test computes from that section, and the cover module's count
+                                of slots passed over twice by lower slots must be non-zero
 test-lsu-slot-fairness-fault
-                            The same test at both sizes against a copy of the RTL whose gather
-                            unit offers the lowest-numbered complete slot, a deliberate test
-                            bug. The target passes only if both runs fail by a check of the
-                            test or by the watchdog
-test-lsu-mutant             The directed tests with fewer rounds, for the mutant runs
-test-lsu-smem-full          Shared-memory path unit test. Also at the small size and with the
-                            ``fakeram7_256x32`` model behind the RAM wrapper
-                            (test-lsu-smem-macros)
-test-lsu-csr-full           Register block unit test. Also at the small and proof sizes
-==========================  ====================================================================
+                                The same test at both sizes against a copy of the RTL whose gather
+                                unit offers the lowest-numbered complete slot, a deliberate test
+                                bug. The target passes only if both runs fail by a check of the
+                                test or by the watchdog
+test-lsu-mutant                 The directed tests with fewer rounds, for the mutant runs
+test-lsu-smem-full              Shared-memory path unit test. Also at the small size and with the
+                                ``fakeram7_256x32`` model behind the RAM wrapper
+                                (test-lsu-smem-macros)
+test-lsu-csr-full               Register block unit test. Also at the small and proof sizes
+==============================  ====================================================================
 
 11.3 Features and Rules
 -----------------------
