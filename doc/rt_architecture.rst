@@ -3,9 +3,9 @@
 .. Traversal unit pipeline and units
 .. ===========================================================================
 
-=================================================
+==================================================
 Titicaca-OC Shadow-Ray Traversal Unit Architecture
-=================================================
+==================================================
 
 1. Pipeline
 ===========
