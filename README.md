@@ -351,13 +351,13 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
 | Group, barrier release, forward progress (N x L passes) and fault rules, and agreement of every response and written row with a reference pass, proof configuration | proved by k-induction (depth 7). Covers reach a WARPSYNC release, a divergence, a convergence release, an early release by rotation, a full queue and a fault within 26 steps | proved | `make formal-simt-threads` |
 | Planted faults of the SIMT proofs | 16 of 16 caught | every fault caught | `make formal-simt-faults` |
 | Synthesis, full size, ASAP7 RVT slow corner | 62,722 cells (60 fakeregfile_32x46 macros), 14,230 um2, met with 34 ps by the layout estimate. Before repair the worst path (group select, stage 4) has +76.8 ps | 400 MHz, no path missing 2,500 ps before repair | `make synth-simt` |
-| Layout of the small whole unit with 7 macros | setup +681.6 (WC) and +1003.0 (BC), hold +30.1 and +11.3, 18,252 cells placed, 3,104 um2 | routed, no DRC violation, no negative slack | `make pnr-simt_small` |
-| Layout of the event update, full size | setup +1197.3 and +1467.8, hold +25.9 and +4.0, 38,390 cells placed, 4,520 um2 | no negative slack | `make pnr-simt_update` |
-| Layout of the minimum-PC tree, full size | setup +519.4 and +1192.5, hold +55.8 and +16.3, 7,425 cells placed, 785 um2 | no negative slack | `make pnr-simt_min_tree` |
-| Layout of group select, full size | setup +507.4 and +1144.5, hold +22.6 and +10.0, 43,572 cells placed, 5,232 um2 | no negative slack | `make pnr-simt_select` |
-| Layout of the intake, registers and response queue, full size | worst setup +772.7 (registers, WC), worst hold +13.5 (response queue, WC) | no negative slack | `make pnr-simt_intake`, `pnr-simt_csr`, `pnr-simt_resp` |
+| Layout of the small whole unit with 7 macros | setup +524.6 (WC) and +923.3 (BC), hold +35.5 and +10.3, 18,585 cells placed, 3,138 um2. The worst setup path is the APB read path from `paddr_i` to `prdata_o`, which carries 5 hold buffers. The worst path between registers has +894.3 | routed, no DRC violation, no negative slack | `make pnr-simt_small` |
+| Layout of the event update, full size | setup +1217.5 and +1494.1, hold +13.2 and +12.8, 53,117 cells placed (23,026 of them hold buffers), 5,634 um2 | no negative slack | `make pnr-simt_update` |
+| Layout of the minimum-PC tree, full size | setup +511.3 and +1191.1, hold +55.4 and +16.0, 7,494 cells placed, 791 um2 | no negative slack | `make pnr-simt_min_tree` |
+| Layout of group select, full size | setup +439.3 and +1115.6, hold +16.8 and +6.5, 61,065 cells placed (23,426 of them hold buffers), 6,608 um2 | no negative slack | `make pnr-simt_select` |
+| Layout of the intake, registers and response queue, full size | worst setup +700.7 (registers, WC), worst hold +10.2 (response queue, BC). The intake, at 30% utilization on a 45.1 by 45.1 um die, has setup +847.3 and +1103.3, hold +16.8 and +13.1, 12,693 cells placed (6,194 of them hold buffers) | no negative slack | `make pnr-simt_intake`, `pnr-simt_csr`, `pnr-simt_resp` |
 | Every SIMT layout run | every net routed, 0 router DRC violations, every port with a minimum and a maximum delay | | `make pnr-simt` |
-| Equivalence of the 7 routed netlists and the full-size synthesized netlist against the RTL | 8 of 8 proved. simt_csr, simt_small and the full-size netlist were proved again on the current RTL, and the five other runs hold no module that changed since their proof | every netlist proved | `make equiv-simt` |
+| Equivalence of the 7 routed netlists and the full-size synthesized netlist against the RTL | 8 of 8 proved on the current RTL and constraints, with every layout run made again | every netlist proved | `make equiv-simt` |
 | Gate-level random test, full-size synthesized netlist | pass, 24,212 cycles and 14,091 responses as in RTL | pass | `make gate-simt` |
 | Reset from unknown values, full-size synthesized netlist | every control output known after reset (836 checks) | every control output known | `make gate-simt` |
 | Gate-level random test, routed small unit | pass, 18,062 cycles as in RTL | pass | `make gate-simt-routed` |
@@ -421,13 +421,13 @@ in each row. Slacks are in picoseconds at the ASAP7 WC and BC corners, with a
 | Completion bound of loads and fences (datasheet Section 9.1) and the round-robin turns it rests on, proof configuration with response wait 3, AXI ready wait 1 and writeback wait 1 | bounded at depth 12, because the induction step fails after a second attempt (known issues). Covers reach a fence completion, a conflict replay, a hazard stall, an error response and a full table by step 10 | proved | `make formal-lsu-progress` |
 | Planted faults of the proofs | 25 of 25 caught | every fault caught | `make formal-lsu-faults` |
 | Synthesis, full size, ASAP7 RVT slow corner | 305,871 cells (32 fakeram7_256x32 macros), 54,511 um2, met with 7 ps by the layout estimate (known issues). Before repair every path meets, the worst (intake stage into the coalescer's instruction queue) with 58.9 ps, the worst into the gather slots with 225.3 ps and into the AXI queues with 305.3 ps | 400 MHz, no path missing 2,500 ps before repair | `make synth-lsu` |
-| Layout of the shared memory with its 32 bank macros, full size | setup +703.9 (WC) and +930.8 (BC), hold +11.6 and +11.5, 164,535 cells placed, 30,547 um2 | no negative slack | `make pnr-lsu_smem` |
-| Layout of the coalescer, full size | setup +746.4 and +1113.0, hold +19.5 and +11.1, 88,861 cells placed | no negative slack | `make pnr-lsu_coalesce` |
-| Layout of the gather slots, full size | setup +704.2 and +1215.7, hold +23.2 and +13.1, 85,194 cells placed | no negative slack | `make pnr-lsu_gather` |
-| Layout of the whole block at the small size with its 8 bank macros | setup +495.1 (WC) and +913.3 (BC), hold +26.8 and +11.6, 64,619 cells placed, 11,574 um2 on a 180 by 180 um die | routed, no DRC violation, no negative slack | `make pnr-lsu_small` |
-| Layout of the intake, outstanding table, AXI master, writeback and registers, full size, and of the small shared memory with 8 macros | worst setup +105.9 (intake, WC), worst hold +11.1 (coalescer, BC) over all LSU runs | no negative slack | `make pnr-lsu` |
+| Layout of the shared memory with its 32 bank macros, full size | setup +634.6 (WC) and +1008.2 (BC), hold +27.6 and +11.8, 171,504 cells placed, 31,226 um2 | no negative slack | `make pnr-lsu_smem` |
+| Layout of the coalescer, full size | setup +450.9 and +1035.0, hold +12.1 and +9.8, 91,954 cells placed | no negative slack | `make pnr-lsu_coalesce` |
+| Layout of the gather slots, full size | setup +710.1 and +1212.8, hold +3.7 and +13.1, 92,634 cells placed | no negative slack | `make pnr-lsu_gather` |
+| Layout of the whole block at the small size with its 8 bank macros | setup +313.9 (WC) and +805.8 (BC), hold +39.3 and +9.0, 69,037 cells placed, 11,970 um2 on a 180 by 180 um die. The worst setup path is the APB read path from `paddr_i` to `prdata_o`, which carries 8 hold buffers. The worst path between registers has +477.3 | routed, no DRC violation, no negative slack | `make pnr-lsu_small` |
+| Layout of the intake, outstanding table, AXI master, writeback and registers, full size, and of the small shared memory with 8 macros | worst setup +57.9 (intake, WC), worst hold +3.7 (gather slots, WC) over all LSU runs | no negative slack | `make pnr-lsu` |
 | Every LSU layout run, 10 runs | every net routed, 0 router DRC violations, every port with a minimum and a maximum delay | | `make pnr-lsu` |
-| Equivalence of the 10 routed netlists against the RTL | 10 of 10 proved. lsu_small, lsu_smem, lsu_smem_small, lsu_intake, lsu_coalesce and lsu_track were laid out and proved on the current RTL, and lsu_gather, lsu_axi, lsu_wb and lsu_csr hold no module that changed since their proof | every netlist proved | `make equiv-lsu` |
+| Equivalence of the 10 routed netlists against the RTL | 10 of 10 proved on the current RTL and constraints, with every layout run made again | every netlist proved | `make equiv-lsu` |
 | Gate-level random test, small synthesized netlist | pass, 29,956 cycles and 1,979 writebacks | pass | `make gate-lsu` |
 | Reset from unknown values, small synthesized netlist | every control output known after reset (1,456 checks) | every control output known | `make gate-lsu` |
 | Gate-level random and reset tests, routed small block | pass, 29,956 cycles and 1,979 writebacks as in RTL, 1,456 reset checks | pass | `make gate-lsu-routed` |
@@ -589,7 +589,13 @@ in each row. All simulation runs use seed 1 unless a row names others.
 - The small whole unit and the full-size synthesized netlist are proved
   equivalent with the checker's control rule off, for the same reason as the
   operand collector's top level.
-- Hold at BC in the layout of the event update is only +4.0 ps.
+- Hold at BC in the layout of group select is only +6.5 ps, at an output.
+- The port clock's latency is taken from the fast corner for the early edge
+  and the slow corner for the late one, so the port hold checks are
+  pessimistic by about the tree's spread between corners. The repair pads
+  for it with 23,026 hold buffers in the event update and 23,426 in group
+  select, close to 40% of their placed cells and about 1,800 and 1,900 um2,
+  and the intake is laid out at 30% utilization to fit its 6,194.
 - The layout report's check that every port has a minimum and a maximum delay
   was added with the SIMT runs. Of the operand collector's runs, only
   `rst_sync`, `arb_vrf`, `top_small` and `csr` were run again under it.
@@ -669,9 +675,13 @@ in each row. All simulation runs use seed 1 unless a row names others.
   run and is laid out at that reduced size (lsu_small), as the rule allows.
   Its routed netlist is proved with the checker's control rule off, as
   top_small is, because with the rule on the checker gives no answer on the
-  reset synchronizer, so glitches on its clock and clears are not checked. Two
-  layouts of an earlier netlist gave +505.8 and +485.0 ps of setup slack at
-  WC, and the current one +495.1 ps.
+  reset synchronizer, so glitches on its clock and clears are not checked.
+  Its worst setup path at WC (+313.9 ps) is the APB read path, whose hold
+  buffers take about 290 ps of it, and its worst path between registers has
+  +477.3 ps.
+- The smallest layout margins of the load-store unit are +57.9 ps of setup in
+  lsu_intake, on an output path through 4 hold buffers, and +3.7 ps of hold
+  in lsu_gather, both at WC.
 - The RTL of every global-path unit was started after both protocol models had
   run but before the pipeline model had been cut down to finish within five
   minutes.
