@@ -451,14 +451,14 @@ in each row. All simulation runs use seed 1 unless a row names others.
 | Watertightness on 6 closed meshes, rays from inside through vertices, along edges and at random | 5,997 of 5,997 rays occluded | every ray occluded | `make test-rt-arith-tri-watertight` |
 | Pipeline rates and latencies | a beat every cycle, 20,000 of 20,000 results at 11 cycles (box) and at 27 cycles (triangle, both sizes) | one beat per cycle, fixed latency | `make test-rt-arith-box-rate`, `make test-rt-arith-tri-rate`, `make test-rt-arith-tri-rate-small` |
 | Mutants of the traversal unit | 30 rows: 28 killed, M108 and M112 waived (known issues) | every mutant killed or proved | `make mutants-ci UNITS="rt_intake rt_fetch rt_trav rt_resp rt_csr rt_box rt_tri rt_fp rt_rcp"` |
-| Synthesis, full size, ASAP7 RVT slow corner | 212,670 cells with 29 macros, so the whole block is laid out at the small size (rt_small) and unit by unit at full size | 400 MHz | `make synth-rt` |
-| Layout of the whole block at the small size with its macros | 193,024 cells placed, setup +164.4 (WC) and +733.0 (BC), hold +40.2 and +5.8 | routed, no DRC violation, no negative slack | `make pnr-rt_small` |
-| Layout of the box pipeline, full size | 41,092 cells placed, setup +206.4 and +1032.2, hold +32.6 and +10.4 | no negative slack | `make pnr-rt_box` |
-| Layout of the triangle pipeline, full size | 111,681 cells placed, setup +253.4 and +1014.7, hold +32.3 and +9.6 | no negative slack | `make pnr-rt_tri` |
-| Layout of traversal with its stack RAM macros, full size | 42,257 cells placed, setup +834.4 and +1071.8, hold +14.4 and +14.0 | no negative slack | `make pnr-rt_trav` |
-| Layout of the intake, fetch, response and register units, full size | worst setup +457.5 (intake, WC), worst hold +7.8 (intake, BC) | no negative slack | `make pnr-rt` |
-| Every traversal layout run, 8 runs | every net routed, 0 router DRC violations | | `make pnr-rt` |
-| Equivalence of the 8 routed netlists against the RTL | 8 of 8 proved | every netlist proved | `make equiv-rt` |
+| Synthesis, full size, ASAP7 RVT slow corner | 213,347 cells with 29 macros, met with 15 ps by the layout estimate, so the whole block is laid out at the small size (rt_small) and unit by unit at full size | 400 MHz | `make synth-rt` |
+| Layout of the whole block at the small size with its macros | 193,031 cells placed (7,478 of them hold buffers), setup +223.9 (WC) and +763.1 (BC), hold +41.5 and +9.1 | routed, no DRC violation, no negative slack | `make pnr-rt_small` |
+| Layout of the box pipeline, full size | 41,420 cells placed, setup +205.8 and +1032.3, hold +33.8 and +12.2 | no negative slack | `make pnr-rt_box` |
+| Layout of the triangle pipeline, full size | 112,004 cells placed, setup +250.1 and +1010.2, hold +33.7 and +10.4 | no negative slack | `make pnr-rt_tri` |
+| Layout of traversal with its stack RAM macros, full size | 42,789 cells placed, setup +634.2 and +976.6, hold +28.2 and +7.9. The worst setup path runs from `tri_result_i` to `event_tri_hit_o` through 5 hold buffers | no negative slack | `make pnr-rt_trav` |
+| Layout of the intake, fetch, response and register units, full size | worst setup +404.3 (intake, WC), worst hold +8.5 (response, BC). The fetch unit has 12,890 cells placed, 2,495 of them hold buffers (19%, about 190 of its 1,603 um2) | no negative slack | `make pnr-rt` |
+| Every traversal layout run, 8 runs | every net routed, 0 router DRC violations, every port with a minimum and a maximum delay. Recovery and removal on the reset input of every unit run met, the worst removal +36.2 (rt_trav, BC) | | `make pnr-rt` |
+| Equivalence of the 8 routed netlists against the RTL | 8 of 8 proved on the current RTL and constraints, with every layout run made again | every netlist proved | `make equiv-rt` |
 | Gate-level test of the small synthesized netlist, closed mesh case | pass, 160 rays in 15,109 cycles | pass | `make gate-rt` |
 | Reset from unknown values, small synthesized and routed netlists | every control output known after reset (1,858 checks) | every control output known | `make gate-rt`, `make gate-rt-routed` |
 | One response per taken ray and none after its end, one burst per slot with its slot as ID and no reuse before the slot is quiet, every beat used once and in order with unknown IDs changing nothing, depth-first fetch order with records popped last in first out and the stack error, proof configuration with free test outcomes | proved by k-induction (depth 4) in 143 to 317 s, and bounded from reset at depth 20 | proved | `make formal-rt-prove`, `make formal-rt-bmc` |
@@ -723,8 +723,8 @@ in each row. All simulation runs use seed 1 unless a row names others.
   direction at axis code 3, which the axis choice never gives. rt_small and
   rt_intake hold the reciprocal's 7,424-bit constant table, so the flow's
   memory limit is raised to 8,192 bits for those two runs only.
-- The small whole block is 168,159 cells, because the box and triangle
-  pipelines keep their full arithmetic at every size.
+- The small whole block is 169,603 cells in `make synth-rt-small`, because
+  the box and triangle pipelines keep their full arithmetic at every size.
 - `make coverage-rt` fails on one reachable bin: no test sends a beat of an
   unknown ID with an error response. No test writes CNT_CTRL, so the counter
   enable and clear are neither checked nor covered by the traversal tests.
