@@ -299,20 +299,20 @@ clock.
 | A set U bit gives one value in every lane, stored and capture forms, small configuration | proved by induction | proved | `make formal-uniform` |
 | All proofs side by side | every proof passes in 15.1 min (with other jobs at a load average near 15) | | `make -j3 formal SBY="sby -j 2"` |
 | Mutants | 30 rows, 29 killed by their unit test, 1 proved equivalent | every mutant killed or proved | `make mutants-ci UNITS="frontend collect arb spipe wb"` |
-| Synthesis, full size, ASAP7 RVT slow corner | 493,668 cells (256 macros), met with 24 ps by the layout estimate | 400 MHz | `make synth` |
-| Layout, 11 unit runs and the small whole block, WC and BC | every net routed, 0 router DRC violations, no negative setup or hold slack in any run | routed, no DRC violation, no negative slack | `make pnr` |
-| Layout of the scalar pipeline, full width | setup +199.9 (WC) and +1024.0 (BC), hold +36.6 and +13.0, 9,178 cells, 1,117 um2 | no negative slack | `make pnr-spipe` |
-| Layout of the bank arbiter, full size | setup +88.6 and +725.0, hold +47.1 and +24.7, 45,318 cells, 4,513 um2 | no negative slack | `make pnr-arb` |
-| Layout of the arbiter and register file with 16 fakeram7_256x32 macros, small size | setup +123.7 and +730.5, hold +36.4 and +22.8, 43,301 cells, 9,249 um2 | no negative slack | `make pnr-arb_vrf` |
-| Layout of the small whole block with 16 macros | setup +381.0 and +877.0, hold +33.4 and +11.7, 124,499 cells, 21,206 um2 | no negative slack | `make pnr-top_small` |
-| Layout of the registers, full size | setup +855.0 and +1134.3, hold +35.7 and +23.6 | no negative slack | `make pnr-csr` |
-| Layout of the other units (instruction buffer, warp scheduler, scoreboard, collectors, writeback, counters, reset synchronizer) | worst setup +73.2 (warp scheduler, WC), worst hold +9.7 (instruction buffer, BC) | no negative slack | `make pnr` |
-| Equivalence of every routed netlist against its RTL, 12 layout runs | 12 of 12 proved (replace mode, registers free). spipe and top_small were proved again on the current RTL, and the ten other runs hold no module that changed since their proof | every routed netlist proved | `make equiv` |
-| Equivalence of netlists synthesized here, 11 units at full size with the macros and the small configuration whole | 12 of 12 proved. The scalar pipeline and the small configuration were proved again on the current RTL, and the ten other units hold no module that changed since their proof | proved | `make equiv-synth` |
+| Synthesis, full size, ASAP7 RVT slow corner | 495,385 cells (256 macros), met with 16 ps by the layout estimate | 400 MHz | `make synth` |
+| Layout, 11 unit runs and the small whole block, WC and BC | every net routed, 0 router DRC violations, every port with a minimum and a maximum delay, no negative setup or hold slack in any run. Recovery and removal on the reset input of every unit run met, the worst removal +18.6 (warp scheduler, WC) | routed, no DRC violation, no negative slack | `make pnr-NAME` for each run, then `make pnr-report` with the 12 runs in `PNR_RUNS` |
+| Layout of the scalar pipeline, full width | setup +260.4 (WC) and +1052.6 (BC), hold +11.9 and +11.8, 9,440 cells placed, 1,142 um2 | no negative slack | `make pnr-spipe` |
+| Layout of the bank arbiter, full size | setup +70.4 and +713.3, hold +33.3 and +6.6, 58,183 cells placed (12,829 of them hold buffers), 5,592 um2. The worst setup path runs from `rreq_valid_i` to `act_o` | no negative slack | `make pnr-arb` |
+| Layout of the arbiter and register file with 16 fakeram7_256x32 macros, small size | setup +82.2 and +711.1, hold +39.4 and +25.3, 43,477 cells placed, 9,258 um2 | no negative slack | `make pnr-arb_vrf` |
+| Layout of the small whole block with 16 macros | setup +237.5 and +766.2, hold +41.5 and +12.6, 143,990 cells placed (29,279 of them hold buffers), 23,179 um2. The worst setup path is the APB read path from `paddr_i` to `prdata_o`, which carries 7 hold buffers. The worst path between registers has +270.0 | no negative slack | `make pnr-top_small` |
+| Layout of the registers, full size | setup +857.0 and +1135.3, hold +31.1 and +7.5 | no negative slack | `make pnr-csr` |
+| Layout of the other units (instruction buffer, warp scheduler, scoreboard, collectors, writeback, counters, reset synchronizer) | worst setup +55.4 (warp scheduler, WC, from an input to an output), worst hold +4.4 (writeback, BC). The collectors have 104,822 cells placed, 40,535 of them hold buffers (3,388 of their 11,177 um2), at 78% utilization of their fixed die. The instruction buffer has 57,562, 24,748 of them hold buffers (1,920 of its 6,414 um2), at 81% | no negative slack | `make pnr-ibuf`, `pnr-warp_sched`, `pnr-scoreboard`, `pnr-collect`, `pnr-wb`, `pnr-counters`, `pnr-rst_sync` |
+| Equivalence of every routed netlist against its RTL, 12 layout runs | 12 of 12 proved (replace mode, registers free) on the current RTL and constraints, with every layout run made again | every routed netlist proved | `make equiv-run-NAME` for each run |
+| Equivalence of netlists synthesized here, 11 units at full size with the macros and the small configuration whole | 12 of 12 proved. The instruction buffer and the small configuration were proved again on the current RTL and constraints. The ten other units hold no module that changed since their proof and were not run again | proved | `make equiv-synth`, `make equiv-full-ibuf`, `make equiv-small-top` |
 | Planted fault in a copy of the routed scalar pipeline | found, the check fails (not equivalent) | found | `make equiv-fault` |
-| Gate-level random test, full-size synthesized netlist, seed 1 | pass, 7,334 cycles as in RTL | pass | `make gate-sim` |
+| Gate-level random test, full-size synthesized netlist, seed 1 | pass, 7,334 cycles and 3,808 instructions as in RTL | pass | `make gate-sim` |
 | Reset from unknown values, full-size synthesized netlist | every control output known after reset (1,426 checks) | every control output known | `make gate-reset` |
-| Gate-level random and reset tests, routed small top level | pass, 4,818 cycles as in RTL | pass | `make gate-routed` |
+| Gate-level random and reset tests, routed small top level | pass, 4,818 cycles as in RTL, 1,426 reset checks known | pass | `make gate-routed` |
 
 The kernel figures come from the counters read over APB at the end of each
 trace run. IPC is instructions over the cycles of the whole run, including the
@@ -320,16 +320,19 @@ same reset and register setup in every mode. All runs use seed 1. The runs of
 each unit and their sizes are listed in `syn/README.rst`.
 
 The binary32 parts of the scalar pipelines were changed after these figures
-were first measured. The following were measured again on the current RTL:
-targets (a) to (c), the peak issue rate and scalar slot tests, full-size
-synthesis, the layout runs spipe and top_small with their equivalence, the
-scalar pipeline and small configuration cases of `make equiv-synth`, the
-planted fault, the gate-level runs, the scalar pipeline's six mutants, and the
-operand collector's runs and report of `make coverage`. The kernel and rate
-figures did not change. The other layout runs and equivalence cases hold none
-of these parts and were not run again. The proofs read a model of the scalar
-pipeline with free results in its place, so they were not run again either,
-and neither was the full-size corner-case coverage run.
+were first measured. The following were measured again after that change:
+targets (a) to (c), the peak issue rate and scalar slot tests, the scalar
+pipeline case of `make equiv-synth`, the planted fault, the scalar
+pipeline's six mutants, and the operand collector's runs and report of
+`make coverage`. The kernel and rate figures did not change. The proofs read
+a model of the scalar pipeline with free results in its place, so they were
+not run again, and neither was the full-size corner-case coverage run.
+
+Full-size synthesis, every layout run of the operand collector with its routed
+equivalence, the instruction buffer and small configuration cases of
+`make equiv-synth` and the gate-level runs were measured again on the current
+RTL and constraints. The other ten cases of `make equiv-synth` hold no changed
+module and were not run again.
 
 ### SIMT Reconvergence Unit
 
@@ -477,22 +480,26 @@ in each row. All simulation runs use seed 1 unless a row names others.
   The kernels are written as a compiler would emit them, and the target was
   not changed.
 - The full design is never laid out whole. Paths between units at full size
-  are timed only by the synthesis estimate, which meets the clock by 24 ps.
-  Before repair, its report shows -442.9 ps in the collectors, -316.7 ps
-  between stages 2 and 3 of a scalar pipeline's binary32 unit, -241.5 ps from
-  the arbiter to a macro address pin, -224.0 ps in the scoreboard, -168.1 ps
-  in the counters and -151.0 ps in the instruction buffer.
-- The layout of the scalar pipeline meets the clock with 199.9 ps at WC,
+  are timed only by the synthesis estimate, which meets the clock by 16 ps.
+  Before repair, its report shows -495.4 ps from the arbiter to a macro enable
+  pin, -393.6 ps from stage 3 of a scalar pipeline's binary32 unit to its
+  result register, -303.9 ps from the scoreboard to the collectors, -83.5 ps
+  in the scoreboard and -61.0 ps from the arbiter to the counters.
+- The layout of the scalar pipeline meets the clock with 260.4 ps at WC,
   against 314.4 ps before the binary32 parts were changed. Its worst path
   runs from stage 2 to stage 3 of the binary32 unit.
 - The scoreboard, collectors, writeback and register file crossbar are laid
   out at the small size only, so the full-size scoreboard is never placed.
 - Unit layout runs time their ports against fixed budgets (500 ps maximum,
-  50 ps minimum) on a virtual clock that follows the clock tree. The hold
-  uncertainty is 20 ps, against 100 ps for setup, because the hold repair ran
-  out of buffers at 100 ps.
-- The dies of the pin-bound layout runs are sized by their pin count, so their
-  placements are sparse (the arbiter at about 20% use).
+  50 ps minimum at the inputs and -30 ps at the outputs) on a virtual clock
+  that follows the clock tree. The hold uncertainty is 20 ps, against 100 ps
+  for setup, because the hold repair ran out of buffers at 100 ps.
+- The dies of the pin-bound layout runs are sized by their pin count, so the
+  arbiter's placement is sparse (29% use). The hold buffers of the port paths
+  fill other dies. The collectors' fixed die is at 78% use, and the
+  instruction buffer's die, which the flow sizes for 50% use by the
+  synthesized cells, is at 81%. Both are routed without a DRC violation but
+  leave little room for more buffers.
 - The DRC count is the router's own. No sign-off DRC or LVS was run on the
   layouts.
 - The two top-level netlists (the small configuration and the routed small top
@@ -504,7 +511,10 @@ in each row. All simulation runs use seed 1 unless a row names others.
 - The reference writer reports unknown values in both top-level references
   (an index and a constant in `ttc_top`), and the checker leaves them free.
   The reference of the small configuration on the RTL before the binary32
-  change reported the same two. They were not traced to a source line.
+  change reported the same two. The references of the routed collectors,
+  warp scheduler and writeback runs hold an unknown constant and that of the
+  counters an unknown index, which the checker leaves free in the same way.
+  They were not traced to a source line.
 - The routed equivalence proofs need stage hints from a repeat of each run's
   synthesis. Without them the routed scalar pipeline gave no answer within
   900 s.
