@@ -491,9 +491,16 @@ in each row. All simulation runs use seed 1 unless a row names others.
 - The scoreboard, collectors, writeback and register file crossbar are laid
   out at the small size only, so the full-size scoreboard is never placed.
 - Unit layout runs time their ports against fixed budgets (500 ps maximum,
-  50 ps minimum at the inputs and -30 ps at the outputs) on a virtual clock
-  that follows the clock tree. The hold uncertainty is 20 ps, against 100 ps
-  for setup, because the hold repair ran out of buffers at 100 ps.
+  50 ps minimum at the inputs and -30 ps at the outputs, so that every output
+  holds until 50 ps after the edge) on a virtual clock that follows the clock
+  tree. Hold between units at full size is checked only against these
+  budgets, each unit against its own side, never by one run across the
+  boundary. The port clock takes its early latency from the fast corner and
+  its late latency from the slow corner, so every port hold check carries the
+  difference of the tree's delay between the corners, and the hold repair
+  pads most port bits of the wide units with buffers that the same corner on
+  both sides would not need. The hold uncertainty is 20 ps, against 100 ps for
+  setup, because the hold repair ran out of buffers at 100 ps.
 - The dies of the pin-bound layout runs are sized by their pin count, so the
   arbiter's placement is sparse (29% use). The hold buffers of the port paths
   fill other dies. The collectors' fixed die is at 78% use, and the
