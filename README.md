@@ -287,9 +287,9 @@ clock.
 | (c) Scalar pipelines against softfloatpy, 100,000 operand sets per subnormal mode | 100,000 of 100,000 in IEEE and in flush mode | bit for bit | `make test-spipe` |
 | Peak issue rate, stream of the interface specification (Section 11) with sources in registers 1 to 4 and destinations in registers 8 to 31, 1,024-cycle window | 1,024 of 1,024 cycles with a vector and a scalar issue | one of each in every cycle | `make test-top-peak-rate` |
 | Scalar slot, scalar part of that stream (sources in registers 1 to 4, destinations in registers 8 to 31) in every warp, overflow forbidden and allowed | 1,024 of 1,024 cycles in each mode | one in every cycle | `make test-top-scalar-rate` |
-| Line coverage of the RTL, full-size unit tests and small-size top-level tests | 100.0% (1,514 of 1,514) | at least 90% | `make coverage` |
-| Branch coverage, same runs | 99.3% (573 of 577) | at least 90% | `make coverage` |
-| Functional cover points | 383 of 407 bins, 465 of 469 with the full-size corner-case run | unreached bins listed with reasons | `make coverage`, `make coverage-top-full` |
+| Line coverage of the RTL, full-size unit tests and small-size top-level tests | 100.0% (1,535 of 1,535) | at least 90% | `make coverage` |
+| Branch coverage, same runs | 99.3% (577 of 581) | at least 90% | `make coverage` |
+| Functional cover points | 382 of 407 bins at the small size. The full-size corner-case run hit 439 of 469, and 465 of 469 with the small-size run, before the instruction buffer's credit mend, and was not run again | unreached bins listed with reasons | `make coverage`, `make coverage-top-full` |
 | Bank arbiter, small configuration | single grant, read bound 48 and write bound 44, proved by induction | proved | `make formal-arb` |
 | Grant contract of the arbiter, small configuration | proved by induction | proved | `make formal-grant` |
 | No RAW, WAR or WAW violation, small configuration | proved by induction | proved | `make formal-hazard` |
@@ -332,7 +332,10 @@ Full-size synthesis, every layout run of the operand collector with its routed
 equivalence, the instruction buffer and small configuration cases of
 `make equiv-synth` and the gate-level runs were measured again on the current
 RTL and constraints. The other ten cases of `make equiv-synth` hold no changed
-module and were not run again.
+module and were not run again. After the instruction buffer's credit mend the
+unit and top-level tests, the frontend unit's eight mutants (all killed),
+`make coverage` and every proof of the operand collector (each alone, so the
+side-by-side time above is older) were run again and pass.
 
 ### SIMT Reconvergence Unit
 
@@ -577,6 +580,16 @@ in each row. All simulation runs use seed 1 unless a row names others.
 - `ttc_age_matrix` (warp launch order) and `ttc_collect_age` (collector
   allocation order) are two age matrices with different interfaces, and
   `ttc_vcu` and `ttc_scu` repeat their read-request logic.
+- The instruction buffer's assertions on returned credits (`a_credit_after_pop`,
+  `a_owed_bound`) run in simulation only. The proofs' fetch side pays for every
+  slot and presents slots of the previous program, so they reach the owed
+  credits, but no proof states a property of them.
+- At the ports a credit carries no identity, so the top-level test checks the
+  cycle of every credit pulse after a stale slot but cannot tell the issue's
+  credit from an owed one. The frontend unit test checks their order.
+- The latencies of the interface specification, Section 11, are stated as
+  exact in an otherwise idle block, but no test checks every row as an exact
+  figure.
 
 ### Shared Register Parts
 
@@ -654,6 +667,9 @@ in each row. All simulation runs use seed 1 unless a row names others.
 - The proofs' checkers compare a warp's state RAM rows with their reference
   one warp per cycle in turn in simulation. The properties themselves are
   checked at every pass.
+- The register test's check that a counter's high half is latched on reads
+  sets that half through the RTL hierarchy, so it cannot run on a netlist.
+  The gate-level runs use the random test, which does not reach it.
 
 ### Coalescing Load-Store Unit
 
@@ -722,6 +738,11 @@ in each row. All simulation runs use seed 1 unless a row names others.
 - The round-robin order of the fence completions is not tested, and protocol
   model case 6's bank-entry cycle and case 8's request-ready cycle are not
   checked cycle by cycle, because the ports do not show them.
+- The port figure of the gather slots (at most NumSlots + 1 other global loads
+  written back between a load's last R beat and its own writeback, datasheet
+  Section 6.4) is derived from the RTL and the datasheet's rules. No test or
+  proof measures it at the port. The progress proof checks the internal
+  figure of NumSlots - 1 other offers.
 
 ### Shadow-Ray Traversal Unit
 
