@@ -332,8 +332,10 @@ top-level testbench at the small size in Verilator, runs them with seed 1, and
 reads Verilator's coverage files with ``dv/coverage/report.py``. The top-level
 build runs every top-level test that passes at the small size: apb, random,
 errors, reset, zero_mask, mem_order, compress, readers, exit_slots,
-launch_release, quad0, hazards, simd_ports and relaunch_stale, and the random,
-errors and reset tests again with seeds 2 to 8. The rate and corner-case tests
+launch_release, quad0, hazards, simd_ports and relaunch_stale, the random,
+errors and reset tests again with seeds 2 to 8, and the random test once more
+in hint-plus-U mode with compression, flushed subnormals and overflow
+forbidden, a mode that the drawn seeds may miss. The rate and corner-case tests
 need the 32 warps of the full size and run in Verilator only in the separate
 full-size run of Section 8.5. The coverage builds leave out the checkers of the
 proofs, which the simulator's top-level runs bind in. The same target also
@@ -451,8 +453,9 @@ cg_first_cycle  First cycle after every reset   Decode slot, launch, writeback, 
 ----------------------------
 
 The small-size run of ``make coverage`` hits 383 of 407 bins. The full-size run
-of Section 8.5 hits 439 of 469 (the full size has 16 subarrays against 8), and
-the two together hit 465 of 469. The bins that neither run reaches are listed
+of Section 8.5 hit 439 of 469 (the full size has 16 subarrays against 8), and
+the two together hit 465 of 469, when it was last run, before the instruction
+buffer returned the credits of stale slots. The bins that neither run reaches are listed
 in the following table with the reason.
 
 ========================================  ====================================================

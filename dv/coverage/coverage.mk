@@ -103,6 +103,11 @@ $(foreach t,$(COV_TOP_TESTS),$(eval $(call cov_run,top-small-$(t),top-small,tb_t
 COV_SEEDS ?= 2 3 4 5 6 7 8
 $(foreach s,$(COV_SEEDS),$(foreach t,random errors reset,$(eval $(call cov_run,top-small-$(t)-seed$(s),top-small,tb_top,+test=$(t) +seed=$(s)))))
 
+# Hint plus U with compression, flushed subnormals and overflow forbidden is
+# one draw in 25, so one random run holds that mode rather than leave it to
+# the seeds
+$(eval $(call cov_run,top-small-random-hintu-comp-ftz,top-small,tb_top,+test=random +seed=$(COV_SEED) +mode=hintu-comp-ftz))
+
 COV_TOP_DATA := $(COV_DATA)
 COV_DATA     :=
 

@@ -289,7 +289,7 @@ clock.
 | Scalar slot, scalar part of that stream (sources in registers 1 to 4, destinations in registers 8 to 31) in every warp, overflow forbidden and allowed | 1,024 of 1,024 cycles in each mode | one in every cycle | `make test-top-scalar-rate` |
 | Line coverage of the RTL, full-size unit tests and small-size top-level tests | 100.0% (1,535 of 1,535) | at least 90% | `make coverage` |
 | Branch coverage, same runs | 99.3% (577 of 581) | at least 90% | `make coverage` |
-| Functional cover points | 382 of 407 bins at the small size. The full-size corner-case run hit 439 of 469, and 465 of 469 with the small-size run, before the instruction buffer's credit mend, and was not run again | unreached bins listed with reasons | `make coverage`, `make coverage-top-full` |
+| Functional cover points | 383 of 407 bins at the small size. The full-size corner-case run hit 439 of 469, and 465 of 469 with the small-size run, before the instruction buffer's credit mend, and was not run again | unreached bins listed with reasons | `make coverage`, `make coverage-top-full` |
 | Bank arbiter, small configuration | single grant, read bound 48 and write bound 44, proved by induction | proved | `make formal-arb` |
 | Grant contract of the arbiter, small configuration | proved by induction | proved | `make formal-grant` |
 | No RAW, WAR or WAW violation, small configuration | proved by induction | proved | `make formal-hazard` |
