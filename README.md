@@ -244,9 +244,8 @@ coverage (`make coverage-rt`) and proofs run outside CI until its closure is
 complete (known issues). On a machine with eight cores and little other
 load, `.ci/run` on a clean clone with an empty HOME took 24.3 minutes before
 the traversal unit was added, of which the proofs took about 9. With the
-traversal unit it took 37.3 minutes on a machine shared with other layout,
-proof and test runs (load average near 20), which is over the half hour
-aimed at. Its time on an unloaded machine was not measured.
+traversal unit it took 19.0 minutes, with a coverage run of another build
+beside it for the first ten.
 
 The release checks run outside CI: `make synth` and `make synth-simt` (full
 size), `make pnr` and `make pnr-simt` (the layout runs of `syn/README.rst`,
