@@ -1306,6 +1306,12 @@ module tb_frontend;
     drv_slot[k]       = d;
   endtask
 
+  // Presents a slot and notes its tag, to check later whether it was taken
+  task automatic present_noted(int k, ttc_decode_t d, ref int unsigned tags[$]);
+    tags.push_back(d.imm);
+    present(k, d);
+  endtask
+
   task automatic wait_head(int w, logic [OpWidth-1:0] op, int limit);
     int start;
     start = now;
@@ -1560,12 +1566,8 @@ module tb_frontend;
 
     // Two stale slots in the first cycle after the relaunch, no issue
     trace_begin();
-    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
-    d = stamp(instr(OP_IADD, 5, 6, 7, 0), w, older_gen);
-    stale_tags.push_back(d.imm);
-    present(1, d);
+    present_noted(0, stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen), stale_tags);
+    present_noted(1, stamp(instr(OP_IADD, 5, 6, 7, 0), w, older_gen), stale_tags);
     ticks(w, 4);
     trace_expect("two stale slots in one cycle", "0000", "0110");
     expect_that(credits[w] == Cfg.IbufDepth, "credits of two stale slots not all back");
@@ -1573,37 +1575,23 @@ module tb_frontend;
     // Two stale slots in one cycle and one more in the next, paid with the
     // first credit that came back
     trace_begin();
-    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
-    d = stamp(instr(OP_IADD, 5, 6, 7, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(1, d);
+    present_noted(0, stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen), stale_tags);
+    present_noted(1, stamp(instr(OP_IADD, 5, 6, 7, 0), w, old_gen), stale_tags);
     tick(w);
-    d = stamp(instr(OP_IADD, 6, 7, 8, 0), w, older_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_IADD, 6, 7, 8, 0), w, older_gen), stale_tags);
     ticks(w, 4);
     trace_expect("stale slots in consecutive cycles", "00000", "01110");
     expect_that(credits[w] == Cfg.IbufDepth, "credits of consecutive stale slots not all back");
 
     // A stale slot beside an accepted slot of the new program, in both orders
     trace_begin();
-    d = stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]);
-    new_tags.push_back(d.imm);
-    present(0, d);
-    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(1, d);
+    present_noted(0, stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]), new_tags);
+    present_noted(1, stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen), stale_tags);
     ticks(w, 4);
     trace_expect("stale slot 1 behind an accepted slot 0", "0100", "0110");
     trace_begin();
-    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
-    d = stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]);
-    new_tags.push_back(d.imm);
-    present(1, d);
+    present_noted(0, stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen), stale_tags);
+    present_noted(1, stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]), new_tags);
     ticks(w, 4);
     trace_expect("stale slot 0 ahead of an accepted slot 1", "0100", "0110");
     expect_that(credits[w] == Cfg.IbufDepth, "credits beside accepted slots not all back");
@@ -1611,13 +1599,9 @@ module tb_frontend;
     // A stale slot in the cycle the warp issues: the issue's credit first,
     // the stale slot's in the next cycle
     trace_begin();
-    d = stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]);
-    new_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]), new_tags);
     tick(w);
-    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen), stale_tags);
     ticks(w, 4);
     trace_expect("stale slot in an issue cycle", "01000", "00110");
     expect_that(credits[w] == Cfg.IbufDepth, "credit of a stale slot beside an issue not back");
@@ -1625,31 +1609,21 @@ module tb_frontend;
     // Stale slots in consecutive cycles, the first with an issue: the owed
     // credit of the first waits for the issue's, then both go out in turn
     trace_begin();
-    d = stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]);
-    new_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_NOP, 0, 0, 0, 0), w, fetch_gen[w]), new_tags);
     tick(w);
-    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen), stale_tags);
     tick(w);
-    d = stamp(instr(OP_IADD, 5, 6, 7, 0), w, older_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_IADD, 5, 6, 7, 0), w, older_gen), stale_tags);
     ticks(w, 4);
     trace_expect("stale slots after an issue cycle", "010000", "001110");
     expect_that(credits[w] == Cfg.IbufDepth, "credits of stale slots after an issue not back");
 
     // A stale slot while the warp waits at a barrier
     trace_begin();
-    d = stamp(instr(OP_BAR, 0, 0, 0, 0), w, fetch_gen[w]);
-    new_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_BAR, 0, 0, 0, 0), w, fetch_gen[w]), new_tags);
     ticks(w, 2);
     expect_that(model.state[w] == StWaiting, "BAR did not stop the warp");
-    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen), stale_tags);
     ticks(w, 3);
     trace_expect("stale slot of a waiting warp", "01000", "00110");
     expect_that(model.state[w] == StWaiting, "warp left the barrier unreleased");
@@ -1684,15 +1658,11 @@ module tb_frontend;
     d = stamp(instr(OP_EXIT, 0, 0, 0, 0), w, fetch_gen[w]);
     present(0, d);
     tick(w);
-    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen), stale_tags);
     tick(w);
     // and one while the warp drains, which returns none either
     expect_that(model.state[w] == StDraining, "EXIT did not drain the warp");
-    d = stamp(instr(OP_IADD, 5, 6, 7, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_IADD, 5, 6, 7, 0), w, old_gen), stale_tags);
     ticks(w, 4);
     trace_expect("stale slots in an EXIT cycle and after", "0x0000", "001000");
     run_until_done(500);
@@ -1700,9 +1670,7 @@ module tb_frontend;
     // The warp runs again after it
     old_gen = fetch_gen[w];
     launch(w);
-    d = stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen);
-    stale_tags.push_back(d.imm);
-    present(0, d);
+    present_noted(0, stamp(instr(OP_IADD, 4, 5, 6, 0), w, old_gen), stale_tags);
     step();
     push_prog(w, instr(OP_IADD, 1, 2, 3, 0));
     push_prog(w, instr(OP_EXIT, 0, 0, 0, 0));

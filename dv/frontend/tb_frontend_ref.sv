@@ -445,9 +445,7 @@ package tb_frontend_ref_pkg;
         // The credit of an issue goes out first. The credits of stale slots
         // are owed and paid one per cycle in a cycle without an issue of the
         // warp; an EXIT forfeits them, those of its own cycle included.
-        if (o_flush[w]) begin
-          n_credit[w] = 1;
-        end else if (o_pop[w]) begin
+        if (o_flush[w] || o_pop[w]) begin
           n_credit[w] = 1;
         end else begin
           n_credit[w] = owed[w] + o_stale[w] > 0;

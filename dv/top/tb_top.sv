@@ -2095,17 +2095,20 @@ module tb_top;
   endfunction
 
   // Each wait below is bounded in cycles, so that a warp that never ends
-  // fails the test at once
+  // fails the test at once. Reports the failure once the limit has passed.
+  function automatic bit overdue(longint limit, string message);
+    if (env.cycle < limit) return 0;
+    env.model.fail(message);
+    report_hang();
+    relaunch_hung = 1;
+    return 1;
+  endfunction
+
   task automatic wait_free(input int unsigned w, input string what);
     longint limit;
     limit = env.cycle + RelaunchLimit;
     while (env.fetch.fw[w].running || !env.model.is_free(w)) begin
-      if (env.cycle >= limit) begin
-        env.model.fail($sformatf("warp %0d did not end within %0d cycles (%s)", w, RelaunchLimit, what));
-        report_hang();
-        relaunch_hung = 1;
-        return;
-      end
+      if (overdue(limit, $sformatf("warp %0d did not end within %0d cycles (%s)", w, RelaunchLimit, what))) return;
       cycles(1);
     end
   endtask
@@ -2114,11 +2117,7 @@ module tb_top;
     longint limit;
     limit = env.cycle + RelaunchLimit;
     while (!(env.fetch.fw[w].running && env.fetch.fw[w].current == prog)) begin
-      if (env.cycle >= limit) begin
-        env.model.fail($sformatf("warp %0d was not launched again within %0d cycles", w, RelaunchLimit));
-        relaunch_hung = 1;
-        return;
-      end
+      if (overdue(limit, $sformatf("warp %0d was not launched again within %0d cycles", w, RelaunchLimit))) return;
       cycles(1);
     end
     grant = env.fetch.fw[w].grant_cycle;
@@ -2253,13 +2252,8 @@ module tb_top;
         // Section 4.4), which fixes the EXIT.
         limit = env.cycle + RelaunchLimit;
         while (!(env.model.warp[w].next_issue == second.code.size() - 1 && env.neighbours_empty())) begin
-          if (env.cycle >= limit) begin
-            env.model.fail($sformatf("%s: the relaunched program did not reach its EXIT within %0d cycles", what,
-                                     RelaunchLimit));
-            report_hang();
-            relaunch_hung = 1;
-            return;
-          end
+          if (overdue(limit, $sformatf("%s: the relaunched program did not reach its EXIT within %0d cycles",
+                                       what, RelaunchLimit))) return;
           cycles(1);
         end
         wait_idle({"the relaunched program before its EXIT, ", what});
