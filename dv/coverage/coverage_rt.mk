@@ -43,6 +43,7 @@ COV_RT_ARGS_latency_ar             = +test=latency_ar +cases=$(COV_RT_CASES)/$(R
 COV_RT_ARGS_latency_node           = +test=latency_node +cases=$(COV_RT_CASES)/$(RT_CASE_TIMED)
 COV_RT_ARGS_latency_tri            = +test=latency_tri +cases=$(COV_RT_CASES)/$(RT_CASE_TIMED)
 COV_RT_ARGS_setup_rate             = +test=setup_rate +cases=$(COV_RT_CASES)/$(RT_CASE_RATE)
+COV_RT_ARGS_apb_refused            = +test=apb_refused +cases=$(COV_RT_CASES)/errors
 
 # The full size holds the same directed tests, with its own cases where the
 # outcome depends on the size

@@ -12,6 +12,7 @@ RT_CASE_DIR   = $(BUILD)/rt/cases
 RT_SMALL_DEF  := +define+TTC_RT_CFG_SMALL
 RT_SEEDS      := 1 2 3
 RT_COMMA      := ,
+RT_MACRO_TB   := dv/rt/rt.f dv/models/fakeregfile_32x46.sv dv/models/fakeram7_256x32.sv
 
 # Cases of both sizes, each run as it is with random latency, interleaving,
 # AR and response backpressure
@@ -27,13 +28,13 @@ RT_CASE_RATE  := random_seed3
 
 RT_DIRECTED   := errors rr01 rr03_back_to_back rr03_far_apart long_leaf \
                  reset_traffic first_cycle resp_backpressure_full resp_backpressure_errors \
-                 latency_ar latency_node latency_tri setup_rate
+                 latency_ar latency_node latency_tri setup_rate apb_refused
 
 RT_TARGETS    := $(addprefix test-rt-,$(subst _,-,$(RT_CASE_NAMES) $(RT_DIRECTED))) \
                  $(addprefix test-rt-small-,$(subst _,-,$(RT_CASE_NAMES) $(RT_DIRECTED))) \
                  $(addprefix test-rt-random-seed,$(RT_SEEDS)) \
                  $(addprefix test-rt-small-random-seed,$(RT_SEEDS)) \
-                 test-rt-stream test-rt-random-state
+                 test-rt-stream test-rt-random-state test-rt-macros-apb-refused
 
 .PHONY: test-rt $(RT_TARGETS)
 
@@ -107,6 +108,17 @@ $(eval $(call rt_pair,resp_backpressure_full,\
 $(eval $(call rt_pair,resp_backpressure_errors,\
   +test=resp_full +cases=$(RT_CASE_DIR)/errors,\
   +test=resp_full +cases=$(RT_CASE_DIR)/errors))
+
+# Refused APB accesses after the error case, at both sizes and with the RAMs
+# on the macros' simulation models
+$(eval $(call rt_pair,apb_refused,\
+  +test=apb_refused +cases=$(RT_CASE_DIR)/errors,\
+  +test=apb_refused +cases=$(RT_CASE_DIR)/errors))
+
+# The proofs' invariants read the stack RAM's own array by name, which the
+# macro build does not have, so this run leaves their checkers out
+test-rt-macros-apb-refused: rt-cases
+	$(call sim_test,rt-macros-apb-refused,$(RT_MACRO_TB),tb_rt,$(SEED),+define+TTC_ASAP7_MACROS +seed=$(SEED) +test=apb_refused +cases=$(RT_CASE_DIR)/errors)
 
 # The design's flops start from random values before the first reset
 test-rt-random-state: rt-cases

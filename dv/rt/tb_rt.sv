@@ -34,6 +34,15 @@ module tb_rt;
   localparam int unsigned             StepReset     = (1 << StepBits) - 1;
   localparam int unsigned             ProtocolSlack = 4;
 
+  // Register map of the datasheet, counted apart from the package
+  localparam int unsigned             MapCounters   = 18;
+  localparam int unsigned             MapRegisters  = 7 + 2 * MapCounters;
+  localparam int unsigned             ApbOffsets    = 1 << ApbAddrWidth;
+  localparam int unsigned             ApbStrobes    = ApbDataWidth / 8;
+  localparam int unsigned             ReportLimit   = 8;
+  localparam logic [ApbDataWidth-1:0] HeldIrqEnable = 32'h0000_002d;
+  localparam logic [ApbDataWidth-1:0] HeldStepLimit = 32'h0000_3a5c;
+
   // Targets of the rate and latency tests
   localparam int unsigned FirstArLimit   = 16;
   localparam int unsigned NodeEndLimit   = 20;
@@ -851,6 +860,145 @@ module tb_rt;
   endtask
 
   // ==========================================================================
+  // Refused accesses
+  // ==========================================================================
+
+  logic [ApbDataWidth-1:0] map_value[int unsigned];
+
+  function automatic bit mapped(input int unsigned offset);
+    if (offset % 4 != 0) return 0;
+    if (offset <= AddrStepLimit) return 1;
+    return offset >= AddrCounters && offset < AddrCounters + 8 * MapCounters;
+  endfunction
+
+  function automatic bit read_only(input int unsigned offset);
+    return offset <= AddrStatus || offset >= AddrCounters;
+  endfunction
+
+  // Value of a mapped register in an idle unit, and the bits of it that the
+  // testbench can tell. The tag of ERR_STATUS is left to check_errors.
+  function automatic logic [ApbDataWidth-1:0] predict(input int unsigned offset,
+                                                      output logic [ApbDataWidth-1:0] mask);
+    logic [NumErrorBits-1:0] bits;
+    longint unsigned         count;
+    int unsigned             n;
+    mask = '1;
+    if (offset >= AddrCounters) begin
+      n     = (offset - AddrCounters) / 8;
+      count = counter_want(n);
+      if (n == CntNoSlot) mask = '0;
+      return offset % 8 == 0 ? count[31:0] : count[63:32];
+    end
+    case (offset)
+      AddrId:        return UnitId;
+      AddrConfig:    return UnitConfig;
+      AddrStatus:    return 32'h1;
+      AddrIrqEnable: return 32'(irq_enable);
+      AddrCntCtrl:   return 32'h1;
+      AddrStepLimit: return 32'(step_limit);
+      AddrErrStatus: begin
+        bits = error_bits;
+        if (mem.protocol_seen) bits[ErrBitProtocol] = 1'b1;
+        mask = 32'h0000_ffff;
+        return 32'(bits);
+      end
+      default: begin
+        mask = '0;
+        return '0;
+      end
+    endcase
+  endfunction
+
+  // Write data that would show if the write took effect: a clear of every
+  // error bit, a clear and stop of the counters, or the inverse of a value
+  function automatic logic [ApbDataWidth-1:0] refused_data(input int unsigned offset);
+    case (offset & ~32'h3)
+      AddrIrqEnable: return ~32'(irq_enable);
+      AddrCntCtrl:   return 32'h2;
+      AddrStepLimit: return ~32'(step_limit);
+      default:       return '1;
+    endcase
+  endfunction
+
+  task automatic refused_write(input logic [ApbAddrWidth-1:0] address,
+                               input logic [ApbDataWidth-1:0] data,
+                               input logic [ApbStrobes-1:0] strobe, input string what);
+    logic [ApbDataWidth-1:0] unused;
+    logic                    error;
+    apb.access(1'b1, address, data, strobe, unused, error);
+    if (error !== 1'b1) begin
+      fail($sformatf("%s: write of %h to %h with strobes %b answered pslverr %b, expected 1",
+                     what, data, address, strobe, error));
+    end else begin
+      hit("refused write answered with pslverr");
+    end
+  endtask
+
+  // Every byte offset, in ascending order so that each CNT_LO is read ahead
+  // of its CNT_HI. The first sweep keeps the mapped values, the second must
+  // find them again, and changed counts the mapped reads that did not.
+  task automatic sweep_reads(input string where, input bit first, output int unsigned changed);
+    int unsigned mapped_count;
+    int unsigned refused_count;
+    int unsigned wrong;
+    mapped_count  = 0;
+    refused_count = 0;
+    wrong         = 0;
+    changed       = 0;
+    for (int unsigned offset = 0; offset < ApbOffsets; offset++) begin
+      logic [ApbDataWidth-1:0] data;
+      logic [ApbDataWidth-1:0] want;
+      logic [ApbDataWidth-1:0] mask;
+      logic                    error;
+      apb.access(1'b0, ApbAddrWidth'(offset), '0, '0, data, error);
+
+      // Refused
+      if (!mapped(offset)) begin
+        refused_count++;
+        if (error !== 1'b1 || data !== '0) begin
+          wrong++;
+          if (wrong <= ReportLimit) begin
+            fail($sformatf("%s: refused read of %h answered pslverr %b prdata %h, expected pslverr 1 prdata 0",
+                           where, offset, error, data));
+          end
+        end else begin
+          hit("refused read returns zero");
+        end
+        continue;
+      end
+
+      // Mapped
+      mapped_count++;
+      want = predict(offset, mask);
+      if (error !== 1'b0) begin
+        changed++;
+        fail($sformatf("%s: read of mapped offset %h answered pslverr %b", where, offset, error));
+      end else if ((data & mask) !== (want & mask)) begin
+        changed++;
+        fail($sformatf("%s: read of %h gave %h, expected %h in the bits %h", where, offset, data,
+                       want, mask));
+      end else if (!first && data !== map_value[offset]) begin
+        changed++;
+        fail($sformatf("%s: read of %h gave %h, %h before the refused writes", where, offset,
+                       data, map_value[offset]));
+      end else begin
+        hit("mapped read accepted");
+      end
+      if (first) map_value[offset] = data;
+    end
+
+    if (wrong > ReportLimit) begin
+      fail($sformatf("%s: %0d of %0d refused reads answered wrong", where, wrong, refused_count));
+    end
+    if (mapped_count != MapRegisters || refused_count != ApbOffsets - MapRegisters) begin
+      fail($sformatf("%s: %0d mapped and %0d refused offsets, the map has %0d and %0d", where,
+                     mapped_count, refused_count, MapRegisters, ApbOffsets - MapRegisters));
+    end
+    $display("%s: %0d mapped offsets with %0d wrong answers, %0d refused offsets with %0d wrong answers",
+             where, mapped_count, changed, refused_count, wrong);
+  endtask
+
+  // ==========================================================================
   // Waiting
   // ==========================================================================
 
@@ -1326,6 +1474,76 @@ module tb_rt;
     end
   endtask
 
+  // Refused reads and writes of every kind against registers that hold
+  // values other than zero and their reset values, then the case once more
+  // to show that the counters still count
+  task automatic test_apb_refused();
+    rt_case                  c;
+    logic [ApbAddrWidth-1:0] rw_offsets[4] = '{AddrErrStatus, AddrIrqEnable, AddrCntCtrl,
+                                               AddrStepLimit};
+    int unsigned             changed;
+    declare_case("registers set before the sweep");
+    declare_case("mapped read accepted");
+    declare_case("refused read returns zero");
+    declare_case("refused write answered with pslverr");
+    declare_case("refused write changes nothing");
+    c = load_case(case_dirs[0]);
+    set_mem_mode("random");
+    set_resp_mode("random");
+
+    // Counters and error bits from the case, kept through the refused accesses
+    use_case(c);
+    program_case(c);
+    queue_rays(c, 0, c.rays.size());
+    wait_idle(c.name);
+    irq_enable = NumErrorBits'(HeldIrqEnable);
+    step_limit = int'(HeldStepLimit) & StepReset;
+    reg_write(AddrIrqEnable, 32'(irq_enable), 0);
+    reg_write(AddrStepLimit, 32'(step_limit), 0);
+    wait_idle("registers set");
+
+    sweep_reads("first sweep", 1, changed);
+    if (map_value[AddrErrStatus][NumErrorBits-1:0] == '0 || map_value[AddrCounters] == '0) begin
+      fail($sformatf("case %s left ERR_STATUS %h and RAYS %0d, so a refused write could go unseen",
+                     c.name, map_value[AddrErrStatus], map_value[AddrCounters]));
+    end else begin
+      hit("registers set before the sweep");
+    end
+    $display("held: ERR_STATUS %h, IRQ_ENABLE %h, STEP_LIMIT %h, RAYS %0d, irq %b",
+             map_value[AddrErrStatus], map_value[AddrIrqEnable], map_value[AddrStepLimit],
+             map_value[AddrCounters], irq);
+
+    // Unmapped and misaligned offsets
+    for (int unsigned offset = 0; offset < ApbOffsets; offset++) begin
+      if (!mapped(offset)) begin
+        refused_write(ApbAddrWidth'(offset), refused_data(offset), '1, "unmapped offset");
+      end
+    end
+
+    // Read-only registers
+    for (int unsigned offset = 0; offset < ApbOffsets; offset += 4) begin
+      if (mapped(offset) && read_only(offset)) begin
+        refused_write(ApbAddrWidth'(offset), ~map_value[offset], '1, "read-only register");
+      end
+    end
+
+    // Partial strobes, none of them all set
+    foreach (rw_offsets[r]) begin
+      for (int strobe = 0; strobe < (1 << ApbStrobes) - 1; strobe++) begin
+        refused_write(rw_offsets[r], refused_data(rw_offsets[r]),
+                      ApbStrobes'(strobe), "partial strobes");
+      end
+    end
+
+    step(4);
+    sweep_reads("second sweep", 0, changed);
+    if (changed == 0) hit("refused write changes nothing");
+    check_idle_registers("after the refused accesses", 1);
+    hit("cases run");
+
+    run_case(c, 0);
+  endtask
+
   task automatic run_test(string name);
     case (name)
       "case":          test_cases();
@@ -1337,6 +1555,7 @@ module tb_rt;
       "latency_tri":   test_latency(name);
       "setup_rate":    test_setup_rate();
       "stream":        test_stream();
+      "apb_refused":   test_apb_refused();
       default:         fail($sformatf("unknown test %s", name));
     endcase
   endtask
