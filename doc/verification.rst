@@ -1346,6 +1346,10 @@ test-rt-reset-traffic            Four resets under traffic, a ray on the port th
 test-rt-first-cycle              A ray and an APB read in the first cycle after four resets
 test-rt-resp-backpressure-full   The response port held until every slot is allocated, and a
                                  STEP_LIMIT write refused while busy
+test-rt-apb-refused              A read of every APB offset, where a refused read must return 0,
+                                 then refused writes of every kind, and every register unchanged.
+                                 Also at the full size with the macros' RAM models, without the
+                                 proofs' checkers (test-rt-macros-apb-refused)
 test-rt-latency-ar               The latency targets of datasheet Section 8, one ray at a time in
                                  an idle unit (also test-rt-latency-node and test-rt-latency-tri)
 test-rt-setup-rate               One ray taken every 4 cycles while slots are free
@@ -1413,10 +1417,16 @@ Section   Rule                            Tests                         Cover po
           while busy, counters            of every case,                values)
                                           test-rt-resp-backpressure-
                                           full
+10.1      Accesses refused at unlisted    test-rt-apb-refused,          None (directed)
+          and misaligned offsets,         test-rt-macros-apb-refused
+          read-only registers and
+          partial strobes, with no
+          change and a read of 0
 ========  ==============================  ============================  ==============================
 
-No test writes CNT_CTRL, so counting disabled and the counter clear are not
-checked for this unit (Section 12.9).
+CNT_CTRL is written only by the refused writes of test-rt-apb-refused, so
+counting disabled and the counter clear are not checked for this unit
+(Section 12.9).
 
 12.4 Design Review Findings
 ---------------------------
@@ -1486,12 +1496,12 @@ channel has no stall bin, because RREADY is high outside reset.
 
 ``make coverage-rt`` builds ``tb_rt`` in Verilator at the small size with the
 cover module and runs every top-level test of the small size with seed 1
-except the three latency tests, and test-rt-random with seed 2. That is 22
+except the three latency tests, and test-rt-random with seed 2. That is 24
 runs, each checked for its pass line as in the simulator's tests. The
 latency tests time single rays one after another, and test-rt-random with
 seeds 1 and 3 repeats the error case that seed 2 and test-rt-errors also
-run. Together they take about half of the run time and reach no line,
-branch or bin that the 22 runs leave, so they run in ``make
+run. Together they took about half of the run time and reached no line,
+branch or bin that the other runs left, so they run in ``make
 coverage-rt-full`` only. The arithmetic files are measured by these
 top-level runs alone. The arithmetic unit tests are not among the coverage
 runs.
@@ -1519,18 +1529,20 @@ Full size, 28 runs               1,618 of 1,638 (98.8%)   812 of 822 (98.8%)    
 Both sizes, 55 runs              1,618 of 1,638 (98.8%)   812 of 822 (98.8%)     177 of 232  make coverage-rt-full
 ===============================  =======================  =====================  ==========  =====================
 
-The figures were measured on commit 25274ab. The five small-size runs left
-out of the checked figure reach no line, branch or bin that the 22 checked
-runs leave. The full size reaches one line and one branch more, the second
+The figures were measured on commit 25274ab with 22 small-size runs, before
+test-rt-resp-backpressure-errors and test-rt-apb-refused were added, and have
+not been measured since (Section 12.9). The five small-size runs left out of
+the checked figure reached no line, branch or bin that the 22 checked runs
+left. The full size reaches one line and one branch more, the second
 push into the response queue in one cycle, in test-rt-random with each of
 its three seeds. The full size has 60 bins more than the small size,
 because its leaves hold up to 8 triangles, and the bins of leaves of 7 and 8
 triangles are not all hit (Section 12.7).
 The misses of the checked figure are of five kinds, and none is excluded.
 
-- No test writes CNT_CTRL, so the counter clear, the write of the enable
-  and the arm of the event register that holds the counts while counting is
-  off never run (9 lines and 2 branches in ``ttc_counter_bank.sv``,
+- No test makes an accepted write of CNT_CTRL, so the counter clear, the
+  write of the enable and the arm of the event register that holds the
+  counts while counting is off never run (9 lines and 2 branches in ``ttc_counter_bank.sv``,
   ``ttc_csr_status.sv`` and ``ttc_rt_csr.sv``).
 - The carry into the high half of a counter in ``ttc_counter_bank.sv``
   needs 2 to the 32 increments of one counter.
@@ -1626,10 +1638,16 @@ test-rt-latency-node at the full size, 156 to 169 seconds each.
 The following are known issues of the unit's coverage. None of them fails
 CI, because ``make coverage-rt`` is not yet part of ``make coverage``.
 
-- ``make coverage-rt`` fails on the reachable bin of Section 12.7 that no
-  test reaches. Its line and branch figures pass.
-- No test writes CNT_CTRL, so the counter enable and clear of this unit are
-  neither checked nor covered.
+- ``make coverage-rt`` stops at the run of test-rt-resp-backpressure-errors.
+  ``dv/coverage/coverage_rt.mk`` gives no arguments for that test, so the run
+  takes the default arguments, which name a case folder that does not exist,
+  and fails at its start. The figures of Section 12.6 predate that test and
+  test-rt-apb-refused.
+- When it last reached its report, ``make coverage-rt`` failed on the
+  reachable bin of Section 12.7 that no test reaches. Its line and branch
+  figures passed.
+- Every write of CNT_CTRL in the tests is refused, so the counter enable and
+  clear of this unit are neither checked nor covered.
 - The second push into the response queue in one cycle is reached only at
   the full size. At the small size test-rt-errors reached it once on commit
   dff66da, and no run on commit 25274ab, after a change of the traversal

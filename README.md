@@ -443,7 +443,7 @@ in each row. All simulation runs use seed 1 unless a row names others.
 
 | Result | Figure | Target | Measured by |
 |---|---|---|---|
-| Top-level tests against the reference model's expected responses and counters, with random memory latency, interleaving, AR and response backpressure | 58 of 58 pass (every model case at both sizes, errors with beats of unknown IDs, RR-01 and RR-03 cases, a hit in the middle of the longest leaf, reset under traffic, a request in the first cycle after reset, every slot full with the response port stalled, random on seeds 1 to 3 at both sizes, a random start state) | pass | `make test-rt` |
+| Top-level tests against the reference model's expected responses and counters, with random memory latency, interleaving, AR and response backpressure | 61 of 61 pass (every model case at both sizes, errors with beats of unknown IDs, RR-01 and RR-03 cases, a hit in the middle of the longest leaf, reset under traffic, a request in the first cycle after reset, every slot full with the response port stalled, refused APB accesses at both sizes and with the macro models, random on seeds 1 to 3 at both sizes, a random start state) | pass | `make test-rt` |
 | R channel use, memory answering 64 cycles after AR and always ready, backlog of rays, 12,000 triangles | beats in 10,000 of 10,000 cycles (100%) | at least 90% | `make test-rt-stream` |
 | Rays taken while a slot is free | one every 3 cycles at most, at both sizes | one every 4 cycles | `make test-rt-setup-rate` |
 | Latencies in an otherwise idle unit | first AR 13 cycles after the take, response 16 cycles after the last beat of a node that ends the ray and 30 cycles after the beat that completes a hitting triangle, at both sizes | at most 16, 20 and 32 | `make test-rt-latency-ar`, `make test-rt-latency-node`, `make test-rt-latency-tri` |
@@ -761,9 +761,19 @@ in each row. All simulation runs use seed 1 unless a row names others.
   memory limit is raised to 8,192 bits for those two runs only.
 - The small whole block is 169,603 cells in `make synth-rt-small`, because
   the box and triangle pipelines keep their full arithmetic at every size.
-- `make coverage-rt` fails on one reachable bin: no test sends a beat of an
-  unknown ID with an error response. No test writes CNT_CTRL, so the counter
-  enable and clear are neither checked nor covered by the traversal tests.
+- `make coverage-rt` stops at its run of test-rt-resp-backpressure-errors,
+  whose arguments the coverage runs do not give, so the run looks for a case
+  folder that does not exist. The coverage figures above were measured
+  before that test and test-rt-apb-refused were added. When it last reached
+  its report, it failed on one reachable bin: no test sends a beat of an
+  unknown ID with an error response. No test makes an accepted write of
+  CNT_CTRL, so the counter enable and clear are neither checked nor covered
+  by the traversal tests.
+- Refused APB accesses are tested only while the unit is idle
+  (test-rt-apb-refused). Only the refused STEP_LIMIT write is also made
+  while rays are in flight. test-rt-macros-apb-refused runs
+  without the proofs' checkers, because one of their invariants reads the
+  stack RAM's array by a name that the macro build does not have.
 - Mutant M108 (the AR queue's pointer step keeps a sum equal to the depth)
   is equivalent at every size, because the depth is the number of slots, a
   power of two. Its equivalence check found no answer within 15 minutes at
