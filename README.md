@@ -244,7 +244,7 @@ coverage (`make coverage-rt`) and proofs run outside CI until its closure is
 complete (known issues). On a machine with eight cores and little other
 load, `.ci/run` on a clean clone with an empty HOME took 24.3 minutes before
 the traversal unit was added, of which the proofs took about 9. With the
-traversal unit it took 21.8 minutes with no other load.
+traversal unit it last took 12.8 minutes with no other load.
 
 The release checks run outside CI: `make synth` and `make synth-simt` (full
 size), `make pnr` and `make pnr-simt` (the layout runs of `syn/README.rst`,
