@@ -1542,8 +1542,8 @@ The misses of the checked figure are of five kinds, and none is excluded.
 
 - No test makes an accepted write of CNT_CTRL, so the counter clear, the
   write of the enable and the arm of the event register that holds the
-  counts while counting is off never run (9 lines and 2 branches in ``ttc_counter_bank.sv``,
-  ``ttc_csr_status.sv`` and ``ttc_rt_csr.sv``).
+  counts while counting is off never run (9 lines and 2 branches in
+  ``ttc_counter_bank.sv``, ``ttc_csr_status.sv`` and ``ttc_rt_csr.sv``).
 - The carry into the high half of a counter in ``ttc_counter_bank.sv``
   needs 2 to the 32 increments of one counter.
 - The product bypass of ``ttc_fp_mul.sv``, which the unit ties low, and the

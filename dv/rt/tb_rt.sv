@@ -789,6 +789,14 @@ module tb_rt;
     end
   endtask
 
+  // Sticky bits of the rays' errors and of a protocol error at the R port
+  function automatic logic [NumErrorBits-1:0] want_error_bits();
+    logic [NumErrorBits-1:0] bits;
+    bits = error_bits;
+    if (mem.protocol_seen) bits[ErrBitProtocol] = 1'b1;
+    return bits;
+  endfunction
+
   // Sticky bits, the tag of the first error and the interrupt, then a full
   // clear. A protocol error and a ray's error a few cycles apart can set
   // their bits in either order, so either tag is taken then.
@@ -797,8 +805,7 @@ module tb_rt;
     logic [NumErrorBits-1:0] want_bits;
     logic                    error;
     bit                      tag_ok;
-    want_bits = error_bits;
-    if (mem.protocol_seen) want_bits[ErrBitProtocol] = 1'b1;
+    want_bits = want_error_bits();
     reg_read(AddrErrStatus, data, error);
     if (!first_error_seen && !mem.protocol_seen) begin
       tag_ok = data[31:16] == '0;
@@ -879,9 +886,8 @@ module tb_rt;
   // testbench can tell. The tag of ERR_STATUS is left to check_errors.
   function automatic logic [ApbDataWidth-1:0] predict(input int unsigned offset,
                                                       output logic [ApbDataWidth-1:0] mask);
-    logic [NumErrorBits-1:0] bits;
-    longint unsigned         count;
-    int unsigned             n;
+    longint unsigned count;
+    int unsigned     n;
     mask = '1;
     if (offset >= AddrCounters) begin
       n     = (offset - AddrCounters) / 8;
@@ -897,10 +903,8 @@ module tb_rt;
       AddrCntCtrl:   return 32'h1;
       AddrStepLimit: return 32'(step_limit);
       AddrErrStatus: begin
-        bits = error_bits;
-        if (mem.protocol_seen) bits[ErrBitProtocol] = 1'b1;
         mask = 32'h0000_ffff;
-        return 32'(bits);
+        return 32'(want_error_bits());
       end
       default: begin
         mask = '0;
